@@ -1,0 +1,3 @@
+`verilator_config
+// The shared package declares constants for every unit
+lint_off -rule UNUSEDPARAM -file "*/ovf_pkg.sv"
