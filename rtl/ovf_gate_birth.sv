@@ -1,0 +1,80 @@
+// Lowest unmatched stored detection at or after the birth cursor, two cycles behind.
+module ovf_gate_birth
+  import ovf_pkg::*;
+#(
+  parameter ovf_cfg_t Cfg = OvfDefaultCfg
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic [    Cfg.Detections-1:0] matched_i,
+  input  logic [     DetCountWidth-1:0] stored_i,
+  input  logic [          DetWidth-1:0] cursor_i,
+  output logic                          valid_o,
+  output logic [          DetWidth-1:0] next_o
+);
+
+  localparam int unsigned Detections = Cfg.Detections;
+  localparam int unsigned GroupSize  = 32;
+  localparam int unsigned Groups     = Detections / GroupSize;
+  localparam int unsigned LowBits    = $clog2(GroupSize);
+  localparam int unsigned GroupBits  = $clog2(Groups);
+
+  // STAGE 1: LOWEST CANDIDATE PER GROUP
+  logic [ Groups-1:0] group_valid;
+  logic [LowBits-1:0] group_index [Groups];
+  logic [ Groups-1:0] group_valid_q;
+  logic [LowBits-1:0] group_index_q [Groups];
+
+  logic [Detections:0] from_cursor;
+  logic [Detections:0] below_stored;
+  logic [Detections-1:0] candidates;
+
+  assign from_cursor  = ~((Detections + 1)'(1) << cursor_i) + 1'b1;
+  assign below_stored = ((Detections + 1)'(1) << stored_i) - 1'b1;
+  assign candidates   = Detections'(from_cursor & below_stored) & ~matched_i;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    ovf_prio_enc #(
+      .Width (GroupSize)
+    ) u_enc (
+      .bits_i  (candidates[g*GroupSize+:GroupSize]),
+      .mask_i  ('1),
+      .valid_o (group_valid[g]),
+      .index_o (group_index[g])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q <= '0;
+      group_index_q <= '{default: '0};
+    end else begin
+      group_valid_q <= group_valid;
+      group_index_q <= group_index;
+    end
+  end
+
+  // STAGE 2: LOWEST GROUP
+  logic                 any_valid;
+  logic [GroupBits-1:0] group;
+
+  ovf_prio_enc #(
+    .Width (Groups)
+  ) u_group_enc (
+    .bits_i  (group_valid_q),
+    .mask_i  ('1),
+    .valid_o (any_valid),
+    .index_o (group)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+      next_o  <= '0;
+    end else begin
+      valid_o <= any_valid;
+      next_o  <= DetWidth'({group, group_index_q[group]});
+    end
+  end
+
+endmodule

@@ -1,0 +1,498 @@
+// Window scan, residual batches and distance decisions of one GATE step.
+module ovf_gate_scan
+  import ovf_pkg::*;
+  import ovf_gate_pkg::*;
+(
+  input  logic                      clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                      rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                      start_i,
+  input  logic [     SlotWidth-1:0] slot_i,
+  input  logic [    RoundWidth-1:0] round_i,
+  input  logic                      first_i,
+  input  f32_t [               2:0] h_i,
+  input  f32_t                      lo_i,
+  input  f32_t                      hi_i,
+  input  logic [      DetWidth-1:0] cursor_i,
+  input  logic [              31:0] near_det_i,
+  input  f32_t                      near_dist_i,
+  input  f32_t                      gamma_i,
+  input  logic [ DetCountWidth-1:0] stored_i,
+  input  f32_t                      fences_i        [FencesPerClient],
+  output logic                      done_o,
+  output logic                      more_o,
+  output logic                      hit_o,
+  output logic [      DetWidth-1:0] cursor_o,
+  output logic [              31:0] near_det_o,
+  output f32_t                      near_dist_o,
+  output logic                      rd_en_o,
+  output logic [      DetWidth-1:0] rd_addr_o,
+  output logic [      DetWidth-1:0] ret_addr_o,
+  // The list index is not needed to gate
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ovf_det_t                  det_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  ovf_best_t                 best_i,
+  input  logic                      det_matched_i,
+  input  logic                      det_fresh_i,
+  output logic                      wr_en_o,
+  output logic [      DetWidth-1:0] wr_addr_o,
+  output ovf_best_t                 wr_data_o,
+  output logic                      res_req_valid_o,
+  output ovf_residual_req_t         res_req_o,
+  output logic                      batch_valid_o,
+  output logic [      NumLanes-1:0] batch_mask_o,
+  output logic                      batch_last_o,
+  input  logic                      batch_ack_i,
+  input  logic                      dist_valid_i,
+  input  f32_t                      dist_i          [NumLanes]
+);
+
+  localparam int unsigned MaxExamined   = 32;
+  localparam int unsigned ExaminedWidth = $clog2(MaxExamined + 1);
+  localparam int unsigned CandDepth     = 8;
+  localparam int unsigned BatchDepth    = 2;
+  localparam int unsigned BatchPtrWidth = $clog2(BatchDepth);
+  localparam int unsigned FillWidth     = $clog2(NumLanes + 1);
+  localparam int unsigned TimerWidth    = $clog2(ResidualLatency + 1);
+  localparam int unsigned FenceIndexWidth = $clog2(FencesPerClient);
+  localparam logic [31:0] NoNear = NoDetection;
+
+  typedef struct packed {
+    logic [DetWidth-1:0] addr;
+    f32_t [2:0]          z;
+    logic                best_valid;
+    ovf_best_t           best;
+  } cand_t;
+
+  typedef struct packed {
+    logic [DetWidth-1:0] addr;
+    logic                best_valid;
+    ovf_best_t           best;
+  } lane_t;
+
+  typedef enum logic [1:0] {
+    ScanIdle,
+    ScanFence,
+    ScanRun,
+    ScanEnd
+  } scan_state_e;
+
+  // STEP OPERANDS
+  scan_state_e               state_q;
+  logic [     SlotWidth-1:0] slot_q;
+  logic [    RoundWidth-1:0] round_q;
+  logic                      first_q;
+  f32_t [               2:0] h_q;
+  f32_t                      lo_q;
+  f32_t                      hi_q;
+  f32_t                      gamma_q;
+  logic [      DetWidth-1:0] cursor_in_q;
+
+  // FENCE SEARCH
+  logic [FencesPerClient-1:0] fence_below;
+  logic                       fence_found;
+  logic [FenceIndexWidth-1:0] fence_index;
+  logic [  DetCountWidth-1:0] fence_start;
+
+  for (genvar f = 0; f < FencesPerClient; f++) begin : g_fence
+    assign fence_below[f] = !f32_is_nan(lo_q) && f32_lt(fences_i[f], lo_q);
+  end
+
+  ovf_prio_enc #(
+    .Width (FencesPerClient)
+  ) u_fence_enc (
+    .bits_i  (~fence_below),
+    .mask_i  ('1),
+    .valid_o (fence_found),
+    .index_o (fence_index)
+  );
+
+  // Entries up to the last fence below the edge lie below it, so the scan
+  // starts just after that fence and skips fewer than FenceStride entries.
+  always_comb begin
+    if (fence_found && fence_index == '0) begin
+      fence_start = '0;
+    end else if (fence_found) begin
+      fence_start = DetCountWidth'((32'(fence_index) - 32'd1) * FenceStride + 32'd1);
+    end else begin
+      fence_start = DetCountWidth'((FencesPerClient - 1) * FenceStride + 1);
+    end
+  end
+
+  // SCAN
+  logic [ DetCountWidth-1:0] issue_addr_q;
+  logic                      inflight_q;
+  logic [      DetWidth-1:0] ret_addr_q;
+  logic                      stop_q;
+  logic                      more_q;
+  logic [      DetWidth-1:0] cursor_q;
+  logic [ ExaminedWidth-1:0] examined_q;
+  logic                      window_bad;
+
+  logic                      cand_push;
+  cand_t                     cand_in;
+  logic                      cand_pop;
+  cand_t                     cand_head;
+  logic                      cand_empty;
+  logic                      cand_full;
+  logic [$clog2(CandDepth+1)-1:0] cand_level;
+
+  logic                      issue;
+  logic                      ret_live;
+  logic                      ret_above;
+  logic                      ret_below;
+  logic                      wr_q;
+
+  assign window_bad = f32_is_nan(lo_q) || f32_is_nan(hi_q);
+  assign ret_live   = inflight_q && !stop_q;
+  assign ret_above  = !f32_le(det_i.range, hi_q);
+  assign ret_below  = f32_lt(det_i.range, lo_q);
+
+  assign issue = (state_q == ScanRun) && !stop_q && (issue_addr_q < stored_i) && !wr_q
+               && (32'(cand_level) + 32'(inflight_q) + 32'd1 <= CandDepth);
+
+  assign rd_en_o    = issue;
+  assign rd_addr_o  = DetWidth'(issue_addr_q);
+  assign ret_addr_o = ret_addr_q;
+
+  always_comb begin
+    cand_push = 1'b0;
+    cand_in   = '{
+      addr:       ret_addr_q,
+      z:          {det_i.doppler, det_i.azimuth, det_i.range},
+      best_valid: det_fresh_i && (best_i.round == round_q),
+      best:       best_i
+    };
+    if (ret_live && !ret_above && !ret_below && (examined_q < ExaminedWidth'(MaxExamined))) begin
+      cand_push = !det_matched_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ScanIdle;
+      slot_q       <= '0;
+      round_q      <= '0;
+      first_q      <= 1'b0;
+      h_q          <= '0;
+      lo_q         <= '0;
+      hi_q         <= '0;
+      gamma_q      <= '0;
+      cursor_in_q  <= '0;
+      issue_addr_q <= '0;
+      inflight_q   <= 1'b0;
+      ret_addr_q   <= '0;
+      stop_q       <= 1'b0;
+      more_q       <= 1'b0;
+      cursor_q     <= '0;
+      examined_q   <= '0;
+    end else begin
+      inflight_q <= issue;
+      if (issue) begin
+        ret_addr_q   <= DetWidth'(issue_addr_q);
+        issue_addr_q <= issue_addr_q + 1'b1;
+      end
+
+      case (state_q)
+        ScanIdle: begin
+          if (start_i) begin
+            state_q     <= ScanFence;
+            slot_q      <= slot_i;
+            round_q     <= round_i;
+            first_q     <= first_i;
+            h_q         <= h_i;
+            lo_q        <= lo_i;
+            hi_q        <= hi_i;
+            gamma_q     <= gamma_i;
+            cursor_in_q <= cursor_i;
+            stop_q      <= 1'b0;
+            more_q      <= 1'b0;
+            examined_q  <= '0;
+          end
+        end
+
+        ScanFence: begin
+          state_q      <= ScanRun;
+          issue_addr_q <= first_q ? fence_start : DetCountWidth'(cursor_in_q);
+          cursor_q     <= first_q ? DetWidth'(fence_start) : cursor_in_q;
+          if (window_bad) begin
+            stop_q <= 1'b1;
+          end
+        end
+
+        ScanRun: begin
+          if (ret_live) begin
+            if (ret_above) begin
+              stop_q <= 1'b1;
+            end else if (ret_below) begin
+              cursor_q <= ret_addr_q + 1'b1;
+            end else if (examined_q == ExaminedWidth'(MaxExamined)) begin
+              stop_q   <= 1'b1;
+              more_q   <= 1'b1;
+              cursor_q <= ret_addr_q;
+            end else begin
+              examined_q <= examined_q + 1'b1;
+              cursor_q   <= ret_addr_q + 1'b1;
+            end
+          end else if (!inflight_q && !issue && issue_addr_q >= stored_i) begin
+            stop_q <= 1'b1;
+          end
+        end
+
+        default: begin
+          if (done_o) begin
+            state_q <= ScanIdle;
+          end
+        end
+      endcase
+
+      if (state_q == ScanRun && stop_q) begin
+        state_q <= ScanEnd;
+      end
+    end
+  end
+
+  ovf_fifo #(
+    .T     (cand_t),
+    .Depth (CandDepth)
+  ) u_cand_fifo (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (start_i),
+    .push_i  (cand_push),
+    .data_i  (cand_in),
+    .pop_i   (cand_pop),
+    .data_o  (cand_head),
+    .full_o  (cand_full),
+    .empty_o (cand_empty),
+    .level_o (cand_level)
+  );
+
+  // RESIDUAL BATCHES
+  lane_t [NumLanes-1:0]  lane_q;
+  logic [FillWidth-1:0]  fill_q;
+  logic [TimerWidth-1:0] timer_q;
+  logic                  batch_valid_q;
+  logic                  batch_last_q;
+  logic                  scan_finished;
+  logic                  batch_present;
+  logic                  batch_space;
+
+  // Batch queue between the ack and the use of its distances
+  lane_t [NumLanes-1:0]  queue_lane_q [BatchDepth];
+  logic [NumLanes-1:0]   queue_mask_q [BatchDepth];
+  logic [NumLanes-1:0]   queue_pass_q [BatchDepth];
+  f32_t                  queue_dist_q [BatchDepth][NumLanes];
+  logic [BatchDepth-1:0] queue_arrived_q;
+  logic [BatchPtrWidth-1:0] queue_write_q;
+  logic [BatchPtrWidth-1:0] queue_arrive_q;
+  logic [BatchPtrWidth-1:0] queue_read_q;
+  logic [$clog2(BatchDepth+1)-1:0] queue_count_q;
+  logic                  queue_pop;
+
+  assign scan_finished = (state_q == ScanEnd) && !inflight_q;
+  assign batch_space   = queue_count_q < $bits(queue_count_q)'(BatchDepth);
+  assign cand_pop      = !cand_empty && (fill_q < FillWidth'(NumLanes)) && !batch_valid_q
+                       && (state_q != ScanIdle);
+
+  // A batch goes out once its residuals sit in the latches and it is known
+  // whether another candidate follows.
+  always_comb begin
+    batch_present = 1'b0;
+    if (!batch_valid_q && fill_q != '0 && timer_q == '0 && batch_space) begin
+      if (fill_q == FillWidth'(NumLanes)) begin
+        batch_present = !cand_empty || scan_finished;
+      end else begin
+        batch_present = cand_empty && scan_finished;
+      end
+    end
+  end
+
+  assign res_req_valid_o = cand_pop;
+  assign res_req_o = '{
+    z:         cand_head.z,
+    h:         h_q,
+    lane:      LaneWidth'(fill_q),
+    all_lanes: 1'b0
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_q        <= '0;
+      fill_q        <= '0;
+      timer_q       <= '0;
+      batch_valid_q <= 1'b0;
+      batch_last_q  <= 1'b0;
+    end else begin
+      if (timer_q != '0) begin
+        timer_q <= timer_q - 1'b1;
+      end
+      if (cand_pop) begin
+        lane_q[fill_q[LaneWidth-1:0]] <= '{
+          addr:       cand_head.addr,
+          best_valid: cand_head.best_valid,
+          best:       cand_head.best
+        };
+        fill_q  <= fill_q + 1'b1;
+        timer_q <= TimerWidth'(ResidualLatency);
+      end
+      if (batch_present) begin
+        batch_valid_q <= 1'b1;
+        batch_last_q  <= cand_empty && scan_finished;
+      end
+      if (batch_valid_q && batch_ack_i) begin
+        batch_valid_q <= 1'b0;
+        fill_q        <= '0;
+      end
+      if (start_i) begin
+        fill_q <= '0;
+      end
+    end
+  end
+
+  assign batch_valid_o = batch_valid_q;
+  assign batch_last_o  = batch_last_q;
+  always_comb begin
+    batch_mask_o = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      batch_mask_o[lane] = FillWidth'(lane) < fill_q;
+    end
+  end
+
+  // DISTANCES
+  logic [NumLanes-1:0] arrive_pass;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pass
+    assign arrive_pass[lane] = queue_mask_q[queue_arrive_q][lane] && !f32_is_nan(dist_i[lane])
+                             && f32_le(dist_i[lane], gamma_q);
+  end
+
+  logic [NumLanes-1:0]  pending;
+  logic                 pending_valid;
+  logic [LaneWidth-1:0] pick_lane;
+  lane_t                pick;
+  f32_t                 pick_dist;
+  logic                 improves;
+  logic                 nearer;
+  logic [31:0]          near_det_q;
+  f32_t                 near_dist_q;
+  logic [DetWidth-1:0]  wr_addr_q;
+  ovf_best_t            wr_data_q;
+  logic                 processing;
+
+  assign processing = (queue_count_q != '0) && queue_arrived_q[queue_read_q];
+  assign pending    = processing ? queue_pass_q[queue_read_q] : '0;
+
+  ovf_prio_enc #(
+    .Width (NumLanes)
+  ) u_lane_enc (
+    .bits_i  (pending),
+    .mask_i  ('1),
+    .valid_o (pending_valid),
+    .index_o (pick_lane)
+  );
+
+  assign pick      = queue_lane_q[queue_read_q][pick_lane];
+  assign pick_dist = queue_dist_q[queue_read_q][pick_lane];
+  assign improves  = !pick.best_valid || f32_lt(pick_dist, pick.best.distance)
+                   || (!f32_lt(pick.best.distance, pick_dist) && slot_q < pick.best.slot);
+  assign nearer    = (near_det_q == NoNear) || f32_lt(pick_dist, near_dist_q);
+  assign queue_pop = processing && (pending == '0 || (pending & ~(NumLanes'(1) << pick_lane)) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_lane_q    <= '{default: '0};
+      queue_mask_q    <= '{default: '0};
+      queue_pass_q    <= '{default: '0};
+      queue_dist_q    <= '{default: '0};
+      queue_arrived_q <= '0;
+      queue_write_q   <= '0;
+      queue_arrive_q  <= '0;
+      queue_read_q    <= '0;
+      queue_count_q   <= '0;
+      near_det_q      <= NoNear;
+      near_dist_q     <= F32PosInf;
+      wr_q            <= 1'b0;
+      wr_addr_q       <= '0;
+      wr_data_q       <= '0;
+    end else begin
+      wr_q <= 1'b0;
+
+      if (batch_valid_q && batch_ack_i) begin
+        queue_lane_q[queue_write_q]    <= lane_q;
+        queue_mask_q[queue_write_q]    <= batch_mask_o;
+        queue_arrived_q[queue_write_q] <= 1'b0;
+        queue_write_q                  <= queue_write_q + 1'b1;
+      end
+
+      if (dist_valid_i) begin
+        queue_dist_q[queue_arrive_q]    <= dist_i;
+        queue_pass_q[queue_arrive_q]    <= arrive_pass;
+        queue_arrived_q[queue_arrive_q] <= 1'b1;
+        queue_arrive_q                  <= queue_arrive_q + 1'b1;
+      end
+
+      if (pending_valid) begin
+        queue_pass_q[queue_read_q][pick_lane] <= 1'b0;
+        if (improves) begin
+          wr_q      <= 1'b1;
+          wr_addr_q <= pick.addr;
+          wr_data_q <= '{distance: pick_dist, slot: slot_q, round: round_q};
+        end
+        if (nearer) begin
+          near_det_q  <= 32'(pick.addr);
+          near_dist_q <= pick_dist;
+        end
+      end
+
+      if (queue_pop) begin
+        queue_arrived_q[queue_read_q] <= 1'b0;
+        queue_read_q                  <= queue_read_q + 1'b1;
+      end
+
+      case ({batch_valid_q && batch_ack_i, queue_pop})
+        2'b10:   queue_count_q <= queue_count_q + 1'b1;
+        2'b01:   queue_count_q <= queue_count_q - 1'b1;
+        default: ;
+      endcase
+
+      if (start_i) begin
+        near_det_q  <= first_i ? NoNear : near_det_i;
+        near_dist_q <= first_i ? F32PosInf : near_dist_i;
+      end
+    end
+  end
+
+  assign wr_en_o   = wr_q;
+  assign wr_addr_o = wr_addr_q;
+  assign wr_data_o = wr_data_q;
+
+  // STEP END
+  assign done_o = scan_finished && cand_empty && (fill_q == '0) && !batch_valid_q
+                && (queue_count_q == '0) && !wr_q;
+
+  assign more_o      = more_q;
+  assign hit_o       = near_det_q != NoNear;
+  assign cursor_o    = cursor_q;
+  assign near_det_o  = near_det_q;
+  assign near_dist_o = near_dist_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  a_start_idle: assert property (start_i |-> state_q == ScanIdle);
+  a_batch_held: assert property (batch_valid_o && !batch_ack_i |=> batch_valid_o && $stable(batch_mask_o));
+  a_no_push_full: assert property (cand_push |-> !cand_full);
+  a_dist_expected: assert property (dist_valid_i |-> queue_count_q != '0 && !queue_arrived_q[queue_arrive_q]);
+  a_no_res_while_batch: assert property (batch_valid_o |-> !res_req_valid_o);
+  a_examined_bound: assert property (examined_q <= ExaminedWidth'(MaxExamined));
+  a_write_passes: assert property (wr_q |-> f32_le(wr_data_q.distance, gamma_q));
+`endif
+
+endmodule

@@ -1,0 +1,598 @@
+// Track memory, slot valid bits, finish phase and output records.
+module ovf_track_mgr
+  import ovf_pkg::*;
+#(
+  parameter ovf_cfg_t Cfg = OvfDefaultCfg
+) (
+  input  logic                         clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                         rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  ovf_frame_ctx_t               frame_ctx_i     [Cfg.Clients],
+  input  ovf_partition_t               partition_i     [Cfg.Clients],
+  input  logic                         commit_clear_i,
+  // Only the slot ranges of a commit matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ovf_partition_t               commit_old_i,
+  input  ovf_partition_t               commit_new_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic         [Cfg.Clients-1:0] client_clear_i,
+  input  logic                         eng_valid_i,
+  input  ovf_trk_req_t                 eng_req_i,
+  output logic                         eng_ready_o,
+  output logic                         eng_rvalid_o,
+  input  logic                         gate_valid_i,
+  input  ovf_trk_req_t                 gate_req_i,
+  output logic                         gate_ready_o,
+  output logic                         gate_rvalid_o,
+  output logic     [TrackRowWidth-1:0] rdata_o,
+  output logic                         chk_valid_o,
+  output logic       [ClientWidth-1:0] chk_client_o,
+  output logic         [SlotWidth-1:0] chk_slot_o,
+  input  logic                         chk_ok_i,
+  input  logic                         fin_valid_i,
+  input  ovf_finish_req_t              fin_req_i,
+  output logic                         fin_done_o,
+  output ovf_finish_rsp_t              fin_rsp_o,
+  output logic          [Cfg.Tracks-1:0] slot_valid_o,
+  output logic         [Cfg.Clients-1:0] free_valid_o,
+  output logic         [SlotWidth-1:0] free_slot_o     [Cfg.Clients],
+  input  logic         [Cfg.Clients-1:0] out_start_i,
+  output logic         [Cfg.Clients-1:0] out_room_o,
+  output logic         [Cfg.Clients-1:0] out_idle_o,
+  output logic         [Cfg.Clients-1:0] out_error_o,
+  output logic                  [15:0] out_records_o   [Cfg.Clients],
+  output logic         [Cfg.Clients-1:0] out_overflow_o,
+  output logic                  [15:0] npd_deleted_o   [Cfg.Clients],
+  output logic                  [15:0] below_rmin_o    [Cfg.Clients],
+  output logic                  [15:0] births_o        [Cfg.Clients],
+  output logic         [Cfg.Clients-1:0] wr_req_valid_o,
+  output ovf_wr_req_t                  wr_req_o        [Cfg.Clients],
+  input  logic         [Cfg.Clients-1:0] wr_req_ready_i,
+  output logic         [Cfg.Clients-1:0] wr_beat_valid_o,
+  output ovf_wr_beat_t                 wr_beat_o       [Cfg.Clients],
+  input  logic         [Cfg.Clients-1:0] wr_beat_ready_i,
+  input  logic         [Cfg.Clients-1:0] wr_resp_valid_i,
+  input  logic                         wr_resp_error_i
+);
+
+  localparam int unsigned Clients   = Cfg.Clients;
+  localparam int unsigned Tracks    = Cfg.Tracks;
+  localparam int unsigned Rows      = Tracks * RowsPerSlot;
+  localparam int unsigned RowBits   = $clog2(Rows);
+  localparam int unsigned ClientBits = (Clients > 1) ? $clog2(Clients) : 1;
+  localparam int unsigned SlotBits   = (Tracks > 1) ? $clog2(Tracks) : 1;
+  localparam int unsigned WordWidth = 32;
+  localparam int unsigned ScratchFirst = 8;
+  localparam int unsigned ScratchLast  = RowsPerSlot - 1;
+  localparam logic [7:0]  MaxCount  = 8'hff;
+
+  // SLOT RANGES
+  function automatic logic [Tracks-1:0] range_mask(logic [SlotWidth-1:0] first,
+                                                   logic [SlotWidth-1:0] last);
+    logic [Tracks:0] from_first;
+    logic [Tracks:0] to_last;
+    from_first = ~((Tracks + 1)'(1) << first) + 1'b1;
+    to_last    = ((Tracks + 1)'(2) << last) - 1'b1;
+    return Tracks'(from_first & to_last);
+  endfunction
+
+  // PORT ARBITRATION
+  // Engine first, gate second, the finish phase only in idle cycles.
+  logic         own_valid;
+  ovf_trk_req_t own_req;
+  logic         own_ready;
+  logic         grant_eng;
+  logic         grant_gate;
+  logic         grant_own;
+  ovf_trk_req_t grant_req;
+
+  assign grant_eng  = eng_valid_i;
+  assign grant_gate = gate_valid_i && !eng_valid_i;
+  assign grant_own  = own_valid && !eng_valid_i && !gate_valid_i;
+
+  assign eng_ready_o  = 1'b1;
+  assign gate_ready_o = !eng_valid_i;
+  assign own_ready    = !eng_valid_i && !gate_valid_i;
+
+  always_comb begin
+    if (grant_eng) begin
+      grant_req = eng_req_i;
+    end else if (grant_gate) begin
+      grant_req = gate_req_i;
+    end else begin
+      grant_req = own_req;
+    end
+  end
+
+  // Every access is checked before it reaches the memory
+  assign chk_valid_o  = grant_eng || grant_gate || grant_own;
+  assign chk_client_o = grant_req.client;
+  assign chk_slot_o   = grant_req.slot;
+
+  typedef enum logic [1:0] {
+    FromEngine,
+    FromGate,
+    FromOwn
+  } source_e;
+
+  logic         acc_valid_q;
+  logic         acc_ok_q;
+  source_e      acc_source_q;
+  ovf_trk_req_t acc_req_q;
+  logic         ret_valid_q;
+  logic         ret_ok_q;
+  source_e      ret_source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q  <= 1'b0;
+      acc_ok_q     <= 1'b0;
+      acc_source_q <= FromEngine;
+      acc_req_q    <= '0;
+      ret_valid_q  <= 1'b0;
+      ret_ok_q     <= 1'b0;
+      ret_source_q <= FromEngine;
+    end else begin
+      acc_valid_q <= chk_valid_o;
+      acc_ok_q    <= chk_ok_i;
+      acc_req_q   <= grant_req;
+      if (grant_eng) begin
+        acc_source_q <= FromEngine;
+      end else if (grant_gate) begin
+        acc_source_q <= FromGate;
+      end else begin
+        acc_source_q <= FromOwn;
+      end
+      ret_valid_q  <= acc_valid_q && !acc_req_q.write;
+      ret_ok_q     <= acc_ok_q;
+      ret_source_q <= acc_source_q;
+    end
+  end
+
+  // TRACK MEMORY
+  logic                     ram_req;
+  logic [      RowBits-1:0] ram_addr;
+  logic [TrackRowWidth-1:0] ram_mask;
+  logic [TrackRowWidth-1:0] ram_rdata;
+
+  assign ram_req  = acc_valid_q && acc_ok_q;
+  assign ram_addr = RowBits'({acc_req_q.slot, acc_req_q.row});
+  for (genvar w = 0; w < RowWidth; w++) begin : g_mask
+    assign ram_mask[w*WordWidth+:WordWidth] = {WordWidth{acc_req_q.word_mask[w]}};
+  end
+
+  ovf_sram_1p #(
+    .Depth (Rows),
+    .Width (TrackRowWidth)
+  ) u_tracks (
+    .clk_i   (clk_i),
+    .req_i   (ram_req),
+    .we_i    (acc_req_q.write),
+    .addr_i  (ram_addr),
+    .wdata_i (acc_req_q.wdata),
+    .wmask_i (ram_mask),
+    .rdata_o (ram_rdata)
+  );
+
+  // A refused read returns zeros
+  assign rdata_o       = ret_ok_q ? ram_rdata : '0;
+  assign eng_rvalid_o  = ret_valid_q && (ret_source_q == FromEngine);
+  assign gate_rvalid_o = ret_valid_q && (ret_source_q == FromGate);
+
+  logic own_rvalid;
+
+  assign own_rvalid = ret_valid_q && (ret_source_q == FromOwn);
+
+  // FINISH PHASE
+  typedef enum logic [3:0] {
+    FinIdle,
+    FinBirthRow,
+    FinBirthScratch,
+    FinReadStatus,
+    FinWaitStatus,
+    FinWriteStatus,
+    FinRecord,
+    FinCopy,
+    FinDone
+  } fin_state_e;
+
+  fin_state_e             fin_state_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ovf_finish_req_t        fin_q;        // the birth flag is used on entry only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RowWidth-1:0]    row_q;        // next row to issue
+  logic [RowWidth:0]      back_q;       // rows returned
+  ovf_track_status_t      status_q;
+  logic                   delete_q;
+  logic                   hit_q;
+  logic                   record_q;
+  logic [ClientBits-1:0]  fin_client;
+  logic [SlotBits-1:0]    fin_slot;
+  logic [3:0]             param_m;
+  logic [3:0]             param_n;
+  logic [3:0]             param_k;
+
+  logic [CounterWidth-1:0] next_id_q   [Clients];
+  logic [15:0]             npd_count_q   [Clients];
+  logic [15:0]             below_count_q [Clients];
+  logic [15:0]             birth_count_q [Clients];
+
+  assign fin_client = fin_q.client[ClientBits-1:0];
+  assign fin_slot   = fin_q.slot[SlotBits-1:0];
+  assign param_m    = frame_ctx_i[fin_client].params.m;
+  assign param_n    = frame_ctx_i[fin_client].params.n;
+  assign param_k    = frame_ctx_i[fin_client].params.k;
+
+  // M-of-N and the deletion rules on the status read back
+  ovf_track_status_t status_read;
+  ovf_track_status_t status_next;
+  logic              hit_now;
+  logic              delete_now;
+  logic [7:0]        history_mask;
+  logic [3:0]        hits;
+
+  assign status_read  = ovf_track_status_t'(rdata_o[WordWidth+:WordWidth]);
+  assign hit_now      = fin_q.hit && !fin_q.npd && !fin_q.below_rmin;
+  assign history_mask = 8'((16'd1 << param_n) - 16'd1);
+
+  always_comb begin
+    status_next          = status_read;
+    status_next.history  = ((status_read.history << 1) | 8'(hit_now)) & history_mask;
+    status_next.age      = (status_read.age == MaxCount) ? MaxCount : status_read.age + 8'd1;
+    status_next.misses   = hit_now ? 8'd0
+                         : (status_read.misses == MaxCount) ? MaxCount : status_read.misses + 8'd1;
+    hits = '0;
+    for (int b = 0; b < MaxHistory; b++) begin
+      hits += 4'(status_next.history[b]);
+    end
+    if (status_read.state == TrackTentative && hits >= param_m) begin
+      status_next.state = TrackConfirmed;
+    end
+    if (fin_q.npd) begin
+      delete_now = 1'b1;
+    end else if (status_next.state == TrackConfirmed) begin
+      delete_now = status_next.misses >= 8'(param_k);
+    end else begin
+      delete_now = status_next.age >= 8'(param_n);
+    end
+  end
+
+  // Finish accesses
+  logic              rec_begin;
+  logic              rec_write;
+  logic              rec_end;
+  ovf_track_status_t birth_status;
+
+  assign birth_status = '{
+    age:      8'd1,
+    misses:   8'd0,
+    history:  8'd1,
+    reserved: '0,
+    state:    TrackTentative
+  };
+
+  always_comb begin
+    own_valid = 1'b0;
+    own_req   = '{
+      client:    fin_q.client,
+      slot:      fin_q.slot,
+      row:       row_q,
+      write:     1'b0,
+      word_mask: '0,
+      wdata:     '0
+    };
+    case (fin_state_q)
+      FinBirthRow: begin
+        own_valid         = 1'b1;
+        own_req.row       = '0;
+        own_req.write     = 1'b1;
+        own_req.word_mask = '1;
+        own_req.wdata     = {32'd0, fin_q.det_index, 32'(birth_status), next_id_q[fin_client]};
+      end
+      FinBirthScratch: begin
+        own_valid         = 1'b1;
+        own_req.write     = 1'b1;
+        own_req.word_mask = '1;
+      end
+      FinReadStatus: begin
+        own_valid   = 1'b1;
+        own_req.row = '0;
+      end
+      FinWriteStatus: begin
+        own_valid         = 1'b1;
+        own_req.row       = '0;
+        own_req.write     = 1'b1;
+        own_req.word_mask = 4'b1110;
+        own_req.wdata     = {hit_q ? fin_q.distance : F32PosZero,
+                             hit_q ? fin_q.det_index : NoDetection,
+                             32'(status_q), 32'd0};
+      end
+      FinCopy: begin
+        own_valid = row_q < RowWidth'(OutputRows);
+      end
+      default: ;
+    endcase
+  end
+
+  assign rec_begin = (fin_state_q == FinRecord);
+  assign rec_end   = (fin_state_q == FinCopy) && (back_q == (RowWidth + 1)'(OutputRows));
+
+  logic [Tracks-1:0] birth_set;
+  logic [Tracks-1:0] delete_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_state_q <= FinIdle;
+      fin_q       <= '0;
+      row_q       <= '0;
+      back_q      <= '0;
+      status_q    <= '0;
+      delete_q    <= 1'b0;
+      hit_q       <= 1'b0;
+      record_q    <= 1'b0;
+    end else begin
+      if (own_rvalid) begin
+        back_q <= back_q + 1'b1;
+      end
+
+      case (fin_state_q)
+        FinIdle: begin
+          if (fin_valid_i) begin
+            fin_q       <= fin_req_i;
+            delete_q    <= 1'b0;
+            record_q    <= 1'b0;
+            hit_q       <= fin_req_i.hit && !fin_req_i.npd && !fin_req_i.below_rmin;
+            fin_state_q <= fin_req_i.birth ? FinBirthRow : FinReadStatus;
+          end
+        end
+
+        FinBirthRow: begin
+          if (own_ready) begin
+            row_q       <= RowWidth'(ScratchFirst);
+            fin_state_q <= FinBirthScratch;
+          end
+        end
+
+        FinBirthScratch: begin
+          if (own_ready) begin
+            row_q <= row_q + 1'b1;
+            if (row_q == RowWidth'(ScratchLast)) begin
+              fin_state_q <= FinRecord;
+            end
+          end
+        end
+
+        FinReadStatus: begin
+          if (own_ready) begin
+            back_q      <= '0;
+            fin_state_q <= FinWaitStatus;
+          end
+        end
+
+        FinWaitStatus: begin
+          if (own_rvalid) begin
+            status_q    <= status_next;
+            delete_q    <= delete_now;
+            fin_state_q <= delete_now ? FinDone : FinWriteStatus;
+          end
+        end
+
+        FinWriteStatus: begin
+          if (own_ready) begin
+            fin_state_q <= FinRecord;
+          end
+        end
+
+        FinRecord: begin
+          record_q    <= 1'b1;
+          row_q       <= '0;
+          back_q      <= '0;
+          fin_state_q <= rec_write ? FinCopy : FinDone;
+        end
+
+        FinCopy: begin
+          if (own_valid && own_ready) begin
+            row_q <= row_q + 1'b1;
+          end
+          if (rec_end) begin
+            fin_state_q <= FinDone;
+          end
+        end
+
+        default: begin
+          fin_state_q <= FinIdle;
+        end
+      endcase
+    end
+  end
+
+  assign fin_done_o = (fin_state_q == FinDone);
+  assign fin_rsp_o  = '{deleted: delete_q, record: record_q};
+
+  always_comb begin
+    birth_set    = '0;
+    delete_clear = '0;
+    if (fin_state_q == FinBirthRow && own_ready) begin
+      birth_set[fin_slot] = 1'b1;
+    end
+    if (fin_state_q == FinWaitStatus && own_rvalid && delete_now) begin
+      delete_clear[fin_slot] = 1'b1;
+    end
+  end
+
+  // SLOT VALID BITS
+  logic [Tracks-1:0] valid_q;
+  logic [Tracks-1:0] clear_mask;
+  logic [Tracks-1:0] part_mask [Clients];
+
+  always_comb begin
+    clear_mask = '0;
+    if (commit_clear_i) begin
+      clear_mask = range_mask(commit_old_i.first, commit_old_i.last)
+                 | range_mask(commit_new_i.first, commit_new_i.last);
+    end
+    for (int c = 0; c < Clients; c++) begin
+      part_mask[c] = range_mask(partition_i[c].first, partition_i[c].last);
+      if (client_clear_i[c]) begin
+        clear_mask |= part_mask[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= (valid_q | birth_set) & ~delete_clear & ~clear_mask;
+    end
+  end
+
+  assign slot_valid_o = valid_q;
+
+  for (genvar c = 0; c < Clients; c++) begin : g_free
+    logic [SlotBits-1:0] free_index;
+
+    ovf_prio_enc #(
+      .Width      (Tracks),
+      .IndexWidth (SlotBits)
+    ) u_free_enc (
+      .bits_i  (~valid_q),
+      .mask_i  (part_mask[c]),
+      .valid_o (free_valid_o[c]),
+      .index_o (free_index)
+    );
+
+    assign free_slot_o[c] = SlotWidth'(free_index);
+  end
+
+  // PER-CLIENT COUNTERS
+  for (genvar c = 0; c < Clients; c++) begin : g_count
+    logic this_client;
+
+    assign this_client = fin_client == ClientBits'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_id_q[c]     <= '0;
+        npd_count_q[c]   <= '0;
+        below_count_q[c] <= '0;
+        birth_count_q[c] <= '0;
+      end else begin
+        if (fin_state_q == FinBirthRow && own_ready && this_client) begin
+          next_id_q[c]     <= next_id_q[c] + 1'b1;
+          birth_count_q[c] <= birth_count_q[c] + 1'b1;
+        end
+        if (fin_state_q == FinWaitStatus && own_rvalid && this_client) begin
+          if (fin_q.npd) begin
+            npd_count_q[c] <= npd_count_q[c] + 1'b1;
+          end else if (fin_q.below_rmin) begin
+            below_count_q[c] <= below_count_q[c] + 1'b1;
+          end
+        end
+        if (out_start_i[c]) begin
+          npd_count_q[c]   <= '0;
+          below_count_q[c] <= '0;
+          birth_count_q[c] <= '0;
+        end
+        if (client_clear_i[c]) begin
+          next_id_q[c] <= '0;
+        end
+      end
+    end
+
+    assign npd_deleted_o[c] = npd_count_q[c];
+    assign below_rmin_o[c]  = below_count_q[c];
+    assign births_o[c]      = birth_count_q[c];
+  end
+
+  // OUTPUT RECORDS
+  ovf_track_out #(
+    .Cfg (Cfg)
+  ) u_out (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .frame_ctx_i     (frame_ctx_i),
+    .start_i         (out_start_i),
+    .clear_i         (client_clear_i),
+    .rec_begin_i     (rec_begin),
+    .rec_client_i    (fin_client),
+    .rec_write_o     (rec_write),
+    .row_valid_i     (own_rvalid && fin_state_q == FinCopy),
+    .row_index_i     (back_q[$clog2(OutputRows)-1:0]),
+    .row_data_i      (rdata_o),
+    .rec_end_i       (rec_end),
+    .room_o          (out_room_o),
+    .idle_o          (out_idle_o),
+    .error_o         (out_error_o),
+    .records_o       (out_records_o),
+    .overflow_o      (out_overflow_o),
+    .wr_req_valid_o  (wr_req_valid_o),
+    .wr_req_o        (wr_req_o),
+    .wr_req_ready_i  (wr_req_ready_i),
+    .wr_beat_valid_o (wr_beat_valid_o),
+    .wr_beat_o       (wr_beat_o),
+    .wr_beat_ready_i (wr_beat_ready_i),
+    .wr_resp_valid_i (wr_resp_valid_i),
+    .wr_resp_error_i (wr_resp_error_i)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  a_fin_held: assert property (fin_valid_i && !fin_done_o |=> fin_valid_i && $stable(fin_req_i));
+  logic [ClientBits-1:0] req_client;
+  logic [SlotBits-1:0]   req_slot;
+  logic [ClientBits-1:0] acc_client;
+  logic [SlotBits-1:0]   acc_slot;
+
+  assign req_client = fin_req_i.client[ClientBits-1:0];
+  assign req_slot   = fin_req_i.slot[SlotBits-1:0];
+  assign acc_client = acc_req_q.client[ClientBits-1:0];
+  assign acc_slot   = acc_req_q.slot[SlotBits-1:0];
+
+  a_finish_in_range: assert property (fin_valid_i |-> 32'(fin_req_i.client) < Clients
+                                                      && 32'(fin_req_i.slot) < Tracks);
+  a_birth_into_free: assert property (fin_state_q == FinIdle && fin_valid_i && fin_req_i.birth
+                                      |-> !valid_q[req_slot]);
+  a_update_of_valid: assert property (fin_state_q == FinIdle && fin_valid_i && !fin_req_i.birth
+                                      |-> valid_q[req_slot]);
+  a_birth_in_partition: assert property (fin_state_q == FinIdle && fin_valid_i && fin_req_i.birth
+                                         |-> part_mask[req_client][req_slot]);
+
+  // No track write lands outside the partition of its client
+  a_write_in_partition: assert property (ram_req && acc_req_q.write
+                                         |-> part_mask[acc_client][acc_slot]);
+
+  // Words written since the slot was last freed; a read of any other word
+  // would show data of an earlier owner.
+  logic [RowWidth-1:0] written_q [Rows];
+  logic [Tracks-1:0]   valid_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q    <= '{default: '0};
+      valid_prev_q <= '0;
+    end else begin
+      valid_prev_q <= valid_q;
+      if (ram_req && acc_req_q.write) begin
+        written_q[ram_addr] <= written_q[ram_addr] | acc_req_q.word_mask;
+      end
+      for (int s = 0; s < Tracks; s++) begin
+        if (valid_prev_q[s] && !valid_q[s]) begin
+          for (int r = 0; r < RowsPerSlot; r++) begin
+            written_q[s*RowsPerSlot+r] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  a_read_after_birth: assert property (ram_req && !acc_req_q.write |-> written_q[ram_addr] == '1);
+`endif
+
+endmodule
