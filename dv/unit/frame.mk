@@ -1,0 +1,41 @@
+BUILD ?= build
+VERILATOR ?= verilator
+
+FRAME_BUILD := $(BUILD)/frame
+FRAME_VFLAGS := --binary --timing --assert -Wno-fatal -j 2 -Irtl
+
+SCHED_RTL := rtl/ovf_pkg.sv rtl/ovf_sched.sv
+FRAME_RTL := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_frame_rd.sv \
+  rtl/ovf_frame_check.sv rtl/ovf_frame_walk.sv rtl/ovf_frame_ctl.sv
+
+FRAME_TESTS := tb_sched tb_frame
+
+.PHONY: test-frame lint-frame formal-sched
+
+test-frame: $(foreach t,$(FRAME_TESTS),$(FRAME_BUILD)/$(t).log)
+	@for t in $(FRAME_TESTS); do \
+	  grep -q '^TEST PASSED' $(FRAME_BUILD)/$$t.log || { echo "$$t failed"; exit 1; }; \
+	done
+	@echo "test-frame passed"
+
+$(FRAME_BUILD)/tb_sched.log: $(FRAME_BUILD)/tb_sched/Vtb_sched
+	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status
+
+$(FRAME_BUILD)/tb_frame.log: $(FRAME_BUILD)/tb_frame/Vtb_frame
+	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status
+
+$(FRAME_BUILD)/tb_sched/Vtb_sched: $(SCHED_RTL) dv/unit/tb_sched.sv
+	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_sched -Mdir $(dir $@) $^
+
+$(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) dv/unit/tb_frame.sv
+	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_frame -Mdir $(dir $@) $^
+
+# Most package constants serve other units, so unit lint skips UNUSEDPARAM
+lint-frame:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module ovf_sched $(SCHED_RTL)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module ovf_frame_ctl $(FRAME_RTL)
+	slang --top ovf_sched $(SCHED_RTL)
+	slang --top ovf_frame_ctl $(FRAME_RTL)
+
+formal-sched:
+	cd formal/sched && sby -f -d $(CURDIR)/$(FRAME_BUILD)/sched_formal sched.sby

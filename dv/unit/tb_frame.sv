@@ -1,0 +1,1189 @@
+// Unit testbench of the frame control with behavioural neighbours.
+module tb_frame;
+  import ovf_pkg::*;
+
+  localparam ovf_cfg_t Cfg = '{
+      Clients: 2,
+      Tracks: 64,
+      Detections: 256,
+      Lanes: 8,
+      DescQueueDepth: 4,
+      ComplQueueDepth: 4,
+      AxiAddrWidth: 40,
+      AxiIdWidth: 4
+  };
+
+  localparam int unsigned TrackCount = Cfg.Tracks;
+  localparam int unsigned ThisClient = 1;
+  localparam int unsigned FirstSlot = 32;
+  localparam int unsigned LastSlot = 47;
+  localparam longint WindowBase = 64'h0001_0000;
+  localparam longint WindowLimit = 64'h0003_ffff;
+  localparam int unsigned MaxPending = 4;
+
+  // Step cycles reported by the engine stand-in
+  localparam int CyclesSetup = 20;
+  localparam int CyclesPredict = 50;
+  localparam int CyclesGate = 30;
+  localparam int CyclesPick = 5;
+  localparam int CyclesUpdate = 40;
+  localparam int CyclesBirth = 25;
+
+  localparam logic [31:0] NanWord = 32'h7fc0_0000;
+
+  logic                                clk;
+  logic                                rst_n;
+
+  // DUT SIGNALS
+  logic                                global_enable;
+  ovf_partition_t                      partition;
+  logic                                desc_valid;
+  ovf_desc_entry_t                     desc_entry;
+  logic                                desc_pop;
+  logic                                compl_push;
+  ovf_compl_t                          compl_entry;
+  logic                                soft_reset;
+  logic                                soft_reset_busy;
+  logic                                client_clear;
+  logic                                part_fault;
+  logic                                frame_busy;
+  logic                                has_work;
+  logic                                rd_req_valid;
+  ovf_rd_req_t                         rd_req;
+  logic                                rd_req_ready;
+  logic                                rd_beat_valid;
+  ovf_rd_beat_t                        rd_beat;
+  logic                                rd_outstanding;
+  logic                                wr_outstanding;
+  logic                                load_start;
+  logic                                load_beat_valid;
+  logic            [             63:0] load_beat;
+  logic                                load_error;
+  logic                                load_done;
+  logic            [DetCountWidth-1:0] det_stored;
+  logic            [DetCountWidth-1:0] det_rejected;
+  ovf_frame_ctx_t                      frame_ctx;
+  ovf_meas_ctx_t                       meas_ctx;
+  logic                                step_valid;
+  ovf_step_req_t                       step_req;
+  logic                                step_grant;
+  logic                                step_done;
+  ovf_step_rsp_t                       step_rsp;
+  logic            [   TrackCount-1:0] slot_valid;
+  logic            [   TrackCount-1:0] slot_live;
+  logic            [   TrackCount-1:0] slot_matched;
+  logic            [   TrackCount-1:0] slot_npd;
+  logic            [   TrackCount-1:0] slot_below_rmin;
+  logic                                assoc_start;
+  logic            [     DetWidth-1:0] birth_cursor;
+  logic                                birth_next_valid;
+  logic            [     DetWidth-1:0] birth_next;
+  logic                                free_valid;
+  logic            [    SlotWidth-1:0] free_slot;
+  logic                                out_start;
+  logic                                out_room;
+  logic                                out_idle;
+  logic                                out_error;
+  logic            [             15:0] out_records;
+  logic                                out_overflow;
+  logic            [             15:0] npd_deleted;
+  logic            [             15:0] below_rmin;
+  logic            [             15:0] births;
+
+  ovf_frame_ctl #(
+    .Cfg        (Cfg),
+    .ClientIndex(ThisClient)
+  ) u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .global_enable_i   (global_enable),
+    .partition_i       (partition),
+    .desc_valid_i      (desc_valid),
+    .desc_entry_i      (desc_entry),
+    .desc_pop_o        (desc_pop),
+    .compl_push_o      (compl_push),
+    .compl_entry_o     (compl_entry),
+    .soft_reset_i      (soft_reset),
+    .soft_reset_busy_o (soft_reset_busy),
+    .client_clear_o    (client_clear),
+    .part_fault_i      (part_fault),
+    .frame_busy_o      (frame_busy),
+    .has_work_o        (has_work),
+    .rd_req_valid_o    (rd_req_valid),
+    .rd_req_o          (rd_req),
+    .rd_req_ready_i    (rd_req_ready),
+    .rd_beat_valid_i   (rd_beat_valid),
+    .rd_beat_i         (rd_beat),
+    .rd_outstanding_i  (rd_outstanding),
+    .wr_outstanding_i  (wr_outstanding),
+    .load_start_o      (load_start),
+    .load_beat_valid_o (load_beat_valid),
+    .load_beat_o       (load_beat),
+    .load_error_o      (load_error),
+    .load_done_i       (load_done),
+    .det_stored_i      (det_stored),
+    .det_rejected_i    (det_rejected),
+    .frame_ctx_o       (frame_ctx),
+    .meas_ctx_o        (meas_ctx),
+    .step_valid_o      (step_valid),
+    .step_req_o        (step_req),
+    .step_grant_i      (step_grant),
+    .step_done_i       (step_done),
+    .step_rsp_i        (step_rsp),
+    .slot_valid_i      (slot_valid),
+    .slot_live_i       (slot_live),
+    .slot_matched_i    (slot_matched),
+    .slot_npd_i        (slot_npd),
+    .slot_below_rmin_i (slot_below_rmin),
+    .assoc_start_o     (assoc_start),
+    .birth_cursor_o    (birth_cursor),
+    .birth_next_valid_i(birth_next_valid),
+    .birth_next_i      (birth_next),
+    .free_valid_i      (free_valid),
+    .free_slot_i       (free_slot),
+    .out_start_o       (out_start),
+    .out_room_i        (out_room),
+    .out_idle_i        (out_idle),
+    .out_error_i       (out_error),
+    .out_records_i     (out_records),
+    .out_overflow_i    (out_overflow),
+    .npd_deleted_i     (npd_deleted),
+    .below_rmin_i      (below_rmin),
+    .births_i          (births)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors;
+  int cycle = 0;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string message);
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    errors++;
+  endtask
+
+  // MEMORY AND READ PORT
+  logic [63:0] mem           [longint];
+  bit          error_beat    [longint];
+  int          latency_low;
+  int          latency_high;
+  int          ready_percent;
+
+  typedef struct {
+    longint addr;
+    int     beats;
+    int     sent;
+    int     due;
+  } burst_t;
+
+  burst_t bursts            [$];
+  int     beats_after_clear;
+
+  function automatic void write32(longint addr, logic [31:0] value);
+    longint word;
+    logic [63:0] data;
+    word = addr >> 3;
+    data = mem.exists(word) ? mem[word] : 64'h0;
+    if (addr[2]) data[63:32] = value;
+    else data[31:0] = value;
+    mem[word] = data;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_ready  <= 1'b0;
+      rd_beat_valid <= 1'b0;
+      rd_beat       <= '0;
+    end else begin
+      rd_req_ready <= ($urandom_range(99) < ready_percent) && (bursts.size() < MaxPending);
+      if (rd_req_valid && rd_req_ready) begin
+        burst_t burst;
+        burst.addr  = longint'(rd_req.addr);
+        burst.beats = int'(rd_req.beats);
+        burst.sent  = 0;
+        burst.due   = cycle + latency_low + int'($urandom_range(latency_high - latency_low));
+        bursts.push_back(burst);
+        if (rd_req.beats == 0 || rd_req.beats > 16) fail("read request of a bad length");
+      end
+      rd_beat_valid <= 1'b0;
+      if (bursts.size() > 0 && bursts[0].due <= cycle && $urandom_range(9) < 8) begin
+        longint word;
+        word = (bursts[0].addr >> 3) + longint'(bursts[0].sent);
+        rd_beat_valid <= 1'b1;
+        rd_beat.data  <= mem.exists(word) ? mem[word] : 64'hdead_beef_dead_beef;
+        rd_beat.error <= error_beat.exists(word);
+        rd_beat.last  <= (bursts[0].sent == bursts[0].beats - 1);
+        bursts[0].sent++;
+        if (bursts[0].sent == bursts[0].beats) void'(bursts.pop_front());
+      end
+    end
+  end
+
+  assign rd_outstanding = (bursts.size() > 0) || rd_beat_valid || (rd_req_valid && rd_req_ready);
+
+  // DESCRIPTOR AND COMPLETION QUEUES
+  ovf_desc_entry_t desc_queue [$];
+  ovf_compl_t      compl_log  [$];
+  int              compl_cycle[$];
+
+  assign desc_valid = desc_queue.size() > 0;
+  assign desc_entry = desc_valid ? desc_queue[0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (desc_pop) begin
+        if (!desc_valid) fail("pop of an empty descriptor queue");
+        else void'(desc_queue.pop_front());
+      end
+      if (compl_push) begin
+        compl_log.push_back(compl_entry);
+        compl_cycle.push_back(cycle);
+        if (rd_outstanding || wr_outstanding) begin
+          if (compl_entry.status inside {StatusBudget, StatusPartFault, StatusAborted}) begin
+            fail("error completion while transfers are outstanding");
+          end
+        end
+      end
+    end
+  end
+
+  // DETECTION STORE STAND-IN
+  // A detection whose range word is NaN is rejected.
+  int          store_phase;
+  logic [31:0] store_range;
+  int          load_quiet;
+  int          beats_loaded;
+  logic        window_open = 1'b0;
+  int          window_rd_beats;
+  int          window_load_beats;
+
+  always_ff @(posedge clk) begin
+    if (window_open && rd_beat_valid) window_rd_beats <= window_rd_beats + 1;
+    if (window_open && load_beat_valid) window_load_beats <= window_load_beats + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || client_clear) begin
+      det_stored   <= '0;
+      det_rejected <= '0;
+      store_phase  <= 0;
+      load_quiet   <= 0;
+      beats_loaded <= 0;
+    end else begin
+      load_quiet <= (load_quiet > 0) ? load_quiet - 1 : 0;
+      if (load_start) begin
+        det_stored   <= '0;
+        det_rejected <= '0;
+        store_phase  <= 0;
+        beats_loaded <= 0;
+      end else if (load_error) begin
+        det_stored <= '0;
+      end else if (load_beat_valid) begin
+        load_quiet   <= 2;
+        beats_loaded <= beats_loaded + 1;
+        if (store_phase == 0) begin
+          store_range <= load_beat[31:0];
+          store_phase <= 1;
+        end else begin
+          store_phase <= 0;
+          if (store_range == NanWord) det_rejected <= det_rejected + 1'b1;
+          else det_stored <= det_stored + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign load_done = (load_quiet == 0) && !load_beat_valid;
+
+  // ENGINE, GATE AND TRACK STAND-INS
+  // Per slot: flags of PREDICT, GATE steps per round, first-round hit, and
+  // the detection taken in the first round's PICK (-1 for none).
+  logic npd_cfg   [TrackCount];
+  logic below_cfg [TrackCount];
+  int   gate_steps_cfg [TrackCount];
+  logic hit_cfg   [TrackCount];
+  int   match_cfg [TrackCount];
+  logic hit2_cfg  [TrackCount];   // second round
+  int   match2_cfg [TrackCount];
+  int   step_delay;
+  int   drain_cycles;
+
+  typedef struct {
+    ovf_step_e kind;
+    int        slot;
+    int        det;
+    logic      first;
+    logic      matched;
+  } step_log_t;
+
+  step_log_t     step_log        [            $];
+  int            step_start_cycle[            $];
+  logic          engine_busy;
+  int            engine_left;
+  ovf_step_req_t engine_step;
+  int            gate_count;
+  int            first_round;
+  logic          det_matched     [MaxDetections];
+  int            pending_records;
+  int            drain_timer;
+  int            client_clears;
+  int            out_starts;
+
+  function automatic int step_cycles(ovf_step_e kind);
+    case (kind)
+      StepSetup:   return CyclesSetup;
+      StepPredict: return CyclesPredict;
+      StepGate:    return CyclesGate;
+      StepPick:    return CyclesPick;
+      StepUpdate:  return CyclesUpdate;
+      default:     return CyclesBirth;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_grant      <= 1'b0;
+      step_done       <= 1'b0;
+      step_rsp        <= '0;
+      engine_busy     <= 1'b0;
+      engine_left     <= 0;
+      slot_valid      <= '0;
+      slot_live       <= '0;
+      slot_matched    <= '0;
+      slot_npd        <= '0;
+      slot_below_rmin <= '0;
+      gate_count      <= 0;
+      first_round     <= -1;
+      pending_records <= 0;
+      drain_timer     <= 0;
+      out_records     <= '0;
+      npd_deleted     <= '0;
+      below_rmin      <= '0;
+      births          <= '0;
+      client_clears   <= 0;
+      out_starts      <= 0;
+      for (int d = 0; d < MaxDetections; d++) det_matched[d] <= 1'b0;
+    end else begin
+      step_grant <= 1'b0;
+      step_done  <= 1'b0;
+
+      // Grant with a random delay, one step at a time
+      if (step_valid && !step_grant && !engine_busy && $urandom_range(3) == 0) begin
+        step_log_t entry;
+        step_grant  <= 1'b1;
+        engine_busy <= 1'b1;
+        engine_left <= step_delay;
+        engine_step <= step_req;
+        entry.kind    = step_req.kind;
+        entry.slot    = int'(step_req.slot);
+        entry.det     = int'(step_req.det);
+        entry.first   = step_req.first;
+        entry.matched = step_req.matched;
+        step_log.push_back(entry);
+        step_start_cycle.push_back(cycle);
+        if (step_req.client != ClientWidth'(ThisClient)) fail("step of another client");
+      end else if (engine_busy && !step_grant) begin
+        if (engine_left > 0) begin
+          engine_left <= engine_left - 1;
+        end else begin
+          int s;
+          engine_busy     <= 1'b0;
+          step_done       <= 1'b1;
+          step_rsp        <= '0;
+          step_rsp.cycles <= StepCycleWidth'(step_cycles(engine_step.kind));
+          s = int'(engine_step.slot);
+          case (engine_step.kind)
+            StepPredict: begin
+              step_rsp.npd        <= npd_cfg[s];
+              step_rsp.below_rmin <= below_cfg[s];
+              slot_npd[s]         <= npd_cfg[s];
+              slot_below_rmin[s]  <= below_cfg[s];
+              slot_live[s]        <= !npd_cfg[s] && !below_cfg[s];
+            end
+            StepGate: begin
+              int steps;
+              if (first_round < 0) first_round <= int'(engine_step.round);
+              steps = (first_round < 0 || int'(engine_step.round) == first_round)
+                    ? gate_steps_cfg[s] : 1;
+              if (engine_step.first) gate_count <= 1;
+              else gate_count <= gate_count + 1;
+              if ((engine_step.first ? 1 : gate_count + 1) < steps) begin
+                step_rsp.gate_more <= 1'b1;
+              end else begin
+                logic hit;
+                if (first_round < 0 || int'(engine_step.round) == first_round) hit = hit_cfg[s];
+                else if (int'(engine_step.round) == first_round + 1) hit = hit2_cfg[s];
+                else hit = 1'b0;
+                step_rsp.gate_hit <= hit;
+                slot_live[s]      <= hit;
+              end
+            end
+            StepPick: begin
+              int det;
+              det = -1;
+              if (int'(engine_step.round) == first_round) det = match_cfg[s];
+              if (int'(engine_step.round) == first_round + 1) det = match2_cfg[s];
+              if (det >= 0) begin
+                step_rsp.matched <= 1'b1;
+                slot_matched[s]  <= 1'b1;
+                slot_live[s]     <= 1'b0;
+                det_matched[det] <= 1'b1;
+              end
+            end
+            StepUpdate: begin
+              if (engine_step.npd) begin
+                slot_valid[s] <= 1'b0;
+                npd_deleted   <= npd_deleted + 1'b1;
+              end else begin
+                if (engine_step.below_rmin) below_rmin <= below_rmin + 1'b1;
+                pending_records <= pending_records + 1;
+                out_records     <= out_records + 1'b1;
+              end
+            end
+            StepBirth: begin
+              slot_valid[s]   <= 1'b1;
+              births          <= births + 1'b1;
+              pending_records <= pending_records + 1;
+              out_records     <= out_records + 1'b1;
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      // Association starts with no matched bits
+      if (assoc_start) begin
+        slot_matched <= '0;
+        first_round  <= -1;
+        for (int d = 0; d < MaxDetections; d++) det_matched[d] <= 1'b0;
+      end
+
+      // Output record drain
+      if (pending_records > 0 && !(step_done && engine_step.kind inside {StepUpdate, StepBirth})) begin
+        if (drain_timer >= drain_cycles) begin
+          drain_timer     <= 0;
+          pending_records <= pending_records - 1;
+        end else begin
+          drain_timer <= drain_timer + 1;
+        end
+      end
+      if (out_start) begin
+        out_records <= '0;
+        npd_deleted <= '0;
+        below_rmin  <= '0;
+        births      <= '0;
+        out_starts  <= out_starts + 1;
+        if (pending_records != 0) fail("output counters restarted with records pending");
+      end
+      if (client_clear) begin
+        client_clears <= client_clears + 1;
+        for (int s = FirstSlot; s <= LastSlot; s++) begin
+          slot_valid[s] <= 1'b0;
+          slot_live[s]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign out_idle       = (pending_records == 0);
+  assign wr_outstanding = (pending_records != 0);
+  assign out_room       = 1'b1;
+  assign out_error      = 1'b0;
+  assign out_overflow   = 1'b0;
+
+  // Lowest free slot and lowest unmatched stored detection at the cursor
+  always_comb begin
+    free_valid = 1'b0;
+    free_slot  = '0;
+    for (int s = LastSlot; s >= FirstSlot; s--) begin
+      if (!slot_valid[s]) begin
+        free_valid = 1'b1;
+        free_slot  = SlotWidth'(s);
+      end
+    end
+    birth_next_valid = 1'b0;
+    birth_next       = '0;
+    for (int d = MaxDetections - 1; d >= 0; d--) begin
+      if (d < int'(det_stored) && d >= int'(birth_cursor) && !det_matched[d]) begin
+        birth_next_valid = 1'b1;
+        birth_next       = DetWidth'(d);
+      end
+    end
+  end
+
+  // SCENARIO HELPERS
+  localparam logic [31:0] One = 32'h3f80_0000;
+  localparam logic [31:0] Half = 32'h3f00_0000;
+
+  function automatic ovf_params_t default_params();
+    ovf_params_t p;
+    p.var_range   = 32'h3c23_d70a;
+    p.var_azimuth = 32'h38d1_b717;
+    p.var_doppler = 32'h3c23_d70a;
+    p.q           = One;
+    p.gamma       = 32'h4180_0000;
+    p.p0_pos      = One;
+    p.p0_vel      = 32'h41c8_0000;
+    p.p0_acc      = 32'h4080_0000;
+    p.r_min       = One;
+    p.r_max       = 32'h4348_0000;
+    p.m           = 4'd2;
+    p.n           = 4'd3;
+    p.k           = 4'd3;
+    return p;
+  endfunction
+
+  // Descriptor words, edited per test before write_desc
+  logic [31:0] words[16];
+
+  function automatic void base_desc(int tag, longint det_addr, int count, longint out_addr,
+                                    int capacity, int budget);
+    words[DescWordMagic]    = DescMagic;
+    words[DescWordTag]      = 32'(tag);
+    words[DescWordDetLo]    = det_addr[31:0];
+    words[DescWordDetHi]    = det_addr[63:32];
+    words[DescWordDetCount] = 32'(count);
+    words[DescWordOutCap]   = 32'(capacity);
+    words[DescWordOutLo]    = out_addr[31:0];
+    words[DescWordOutHi]    = out_addr[63:32];
+    words[DescWordDt]       = Half;
+    words[DescWordCos]      = One;
+    words[DescWordSin]      = 32'h0;
+    words[DescWordTx]       = 32'hbf80_0000;
+    words[DescWordTy]       = 32'h0;
+    words[DescWordEx]       = 32'h4120_0000;
+    words[DescWordEy]       = 32'h0;
+    words[DescWordBudget]   = 32'(budget);
+  endfunction
+
+  function automatic void write_desc(longint addr);
+    for (int w = 0; w < 16; w++) write32(addr + 4 * w, words[w]);
+  endfunction
+
+  // Binary32 of a small positive integer
+  function automatic logic [31:0] integer_bits(int value);
+    int exponent;
+    exponent = 0;
+    while ((value >> (exponent + 1)) != 0) exponent++;
+    return {1'b0, 8'(exponent + 127), 23'((value << (23 - exponent)) & 32'h007f_ffff)};
+  endfunction
+
+  // Detection list with increasing ranges; listed indices get a NaN range
+  function automatic void write_dets(longint addr, int count, int nan_index);
+    for (int d = 0; d < count; d++) begin
+      write32(addr + 16 * d, (d == nan_index) ? NanWord : integer_bits(2 + d));
+      write32(addr + 16 * d + 4, 32'h3dcc_cccd);  // 0.1
+      write32(addr + 16 * d + 8, 32'hc040_0000);  // -3.0
+      write32(addr + 16 * d + 12, 32'h0);
+    end
+  endfunction
+
+  task automatic push_desc(longint addr, ovf_params_t params);
+    ovf_desc_entry_t entry;
+    entry.addr   = AddrWidth'(addr);
+    entry.params = params;
+    desc_queue.push_back(entry);
+  endtask
+
+  task automatic wait_completions(int count, int limit, string name);
+    int start;
+    start = cycle;
+    while (compl_log.size() < count) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%s: watchdog, %0d of %0d completions after %0d cycles",
+             name,
+             compl_log.size(),
+             count,
+             limit
+             ));
+        return;
+      end
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic expect_compl(string name, int index, int tag, ovf_status_e status);
+    if (index >= compl_log.size()) begin
+      fail($sformatf("%s: completion %0d missing", name, index));
+    end else if (compl_log[index].tag != 32'(tag) || compl_log[index].status != status) begin
+      fail($sformatf(
+           "%s: completion %0d tag %0d status %0d, expected tag %0d status %0d",
+           name,
+           index,
+           compl_log[index].tag,
+           compl_log[index].status,
+           tag,
+           status
+           ));
+    end
+  endtask
+
+  task automatic reset_bench();
+    rst_n           = 1'b0;
+    global_enable   = 1'b1;
+    soft_reset      = 1'b0;
+    part_fault      = 1'b0;
+    latency_low     = 4;
+    latency_high    = 12;
+    ready_percent   = 70;
+    step_delay      = 3;
+    drain_cycles    = 8;
+    partition.first = SlotWidth'(FirstSlot);
+    partition.last  = SlotWidth'(LastSlot);
+    partition.base  = AddrWidth'(WindowBase);
+    partition.limit = AddrWidth'(WindowLimit);
+    for (int s = 0; s < TrackCount; s++) begin
+      npd_cfg[s]        = 1'b0;
+      below_cfg[s]      = 1'b0;
+      gate_steps_cfg[s] = 1;
+      hit_cfg[s]        = 1'b0;
+      match_cfg[s]      = -1;
+      hit2_cfg[s]       = 1'b0;
+      match2_cfg[s]     = -1;
+    end
+    desc_queue.delete();
+    compl_log.delete();
+    compl_cycle.delete();
+    step_log.delete();
+    step_start_cycle.delete();
+    bursts.delete();
+    error_beat.delete();
+    mem.delete();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Tracks present before a frame: valid slots written by the bench
+  task automatic preset_tracks(int slots[$]);
+    @(negedge clk);
+    foreach (slots[i]) slot_valid[slots[i]] = 1'b1;
+  endtask
+
+  function automatic string step_name(step_log_t entry);
+    string name;
+    name =
+        $sformatf("%s %0d", entry.kind.name(), (entry.kind == StepBirth) ? entry.det : entry.slot);
+    if (entry.kind == StepGate && !entry.first) name = {name, "+"};
+    return name;
+  endfunction
+
+  task automatic check_steps(string name, string expected[$], int from);
+    for (int i = 0; i < expected.size(); i++) begin
+      string got;
+      got = (from + i < step_log.size()) ? step_name(step_log[from+i]) : "none";
+      if (got != expected[i]) begin
+        fail($sformatf("%s: step %0d is %s, expected %s", name, i, got, expected[i]));
+        return;
+      end
+    end
+    $display("%s: %0d steps in the expected order", name, expected.size());
+  endtask
+
+  // TESTS
+
+  // One frame through every pass. Slots 33, 36 and 40 hold tracks. Slot 33
+  // needs two GATE steps and takes detection 1, slot 36 takes detection 3,
+  // slot 40 has no passing pair. Detection 2 of six is rejected, so the
+  // stored ones are 0 1 3 4 5 at buffer addresses 0 to 4 and the buffer
+  // addresses 0, 2 and 4 are born into the lowest free slots 32, 34, 35.
+  task automatic test_normal_frame();
+    string expected[$];
+    reset_bench();
+    preset_tracks('{33, 36, 40});
+    gate_steps_cfg[33] = 2;
+    hit_cfg[33] = 1'b1;
+    hit_cfg[36] = 1'b1;
+    match_cfg[33] = 1;
+    match_cfg[36] = 3;
+    base_desc(11, 64'h0001_2000, 6, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_2000, 6, 2);
+    push_desc(64'h0001_0040, default_params());
+    wait_completions(1, 5_000, "normal frame");
+    expected = '{
+        "StepSetup 0",
+        "StepPredict 33",
+        "StepPredict 36",
+        "StepPredict 40",
+        "StepGate 33",
+        "StepGate 33+",
+        "StepGate 36",
+        "StepGate 40",
+        "StepPick 33",
+        "StepPick 36",
+        "StepUpdate 33",
+        "StepUpdate 36",
+        "StepUpdate 40",
+        "StepBirth 0",
+        "StepBirth 2",
+        "StepBirth 4"
+    };
+    check_steps("normal frame", expected, 0);
+    if (step_log.size() != expected.size()) begin
+      fail($sformatf("normal frame: %0d steps, expected %0d", step_log.size(), expected.size()));
+    end
+    expect_compl("normal frame", 0, 11, StatusOk);
+    if (compl_log.size() > 0) begin
+      ovf_compl_t c;
+      int charge;
+      c = compl_log[0];
+      charge = CyclesSetup + 3 * CyclesPredict + 4 * CyclesGate + 2 * CyclesPick
+             + 3 * CyclesUpdate + 3 * CyclesBirth;
+      if (c.rejected != 16'd1 || c.records != 16'd6 || c.births != 16'd3
+          || c.births_dropped != 16'd0 || c.charge != 32'(charge) || c.det_read_error) begin
+        fail($sformatf(
+             "normal frame: rejected %0d records %0d births %0d dropped %0d charge %0d (expected 1 6 3 0 %0d)",
+             c.rejected,
+             c.records,
+             c.births,
+             c.births_dropped,
+             c.charge,
+             charge
+             ));
+      end
+      if (step_log[10].matched != 1'b1 || step_log[12].matched != 1'b0) begin
+        fail("normal frame: UPDATE steps carry the wrong match bits");
+      end
+    end
+  endtask
+
+  // Two association rounds. Slot 40 loses detection 1 to slot 33 in the
+  // first round and takes detection 3 in the second. The third round has no
+  // live track, so its GATE and PICK passes are empty.
+  task automatic test_two_rounds();
+    string expected[$];
+    reset_bench();
+    preset_tracks('{33, 40});
+    hit_cfg[33]    = 1'b1;
+    hit_cfg[40]    = 1'b1;
+    match_cfg[33]  = 1;
+    hit2_cfg[40]   = 1'b1;
+    match2_cfg[40] = 3;
+    base_desc(15, 64'h0001_2000, 4, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 4, -1);
+    push_desc(64'h0001_0000, default_params());
+    wait_completions(1, 5_000, "two rounds");
+    expected = '{
+        "StepSetup 0",
+        "StepPredict 33",
+        "StepPredict 40",
+        "StepGate 33",
+        "StepGate 40",
+        "StepPick 33",
+        "StepPick 40",
+        "StepGate 40",
+        "StepPick 40",
+        "StepUpdate 33",
+        "StepUpdate 40",
+        "StepBirth 0",
+        "StepBirth 2"
+    };
+    check_steps("two rounds", expected, 0);
+    if (step_log.size() != expected.size()) begin
+      fail($sformatf("two rounds: %0d steps, expected %0d", step_log.size(), expected.size()));
+    end else if (!step_log[9].matched || !step_log[10].matched) begin
+      fail("two rounds: UPDATE steps without their match");
+    end else if (step_log[7].first != 1'b1) begin
+      fail("two rounds: second-round GATE not marked first");
+    end
+    expect_compl("two rounds", 0, 15, StatusOk);
+    if (compl_log.size() > 0 && (compl_log[0].records != 16'd4 || compl_log[0].births != 16'd2)) begin
+      fail($sformatf(
+           "two rounds: records %0d births %0d, expected 4 2",
+           compl_log[0].records,
+           compl_log[0].births
+           ));
+    end
+  endtask
+
+  // Every descriptor and parameter check, each followed in the same queue by
+  // the next, and a good frame at the end.
+  task automatic test_desc_checks();
+    ovf_params_t params;
+    longint      addr;
+    int          tag;
+    ovf_status_e expected[$];
+    int          tags    [$];
+    reset_bench();
+    addr = 64'h0001_0000;
+    tag  = 100;
+
+    // Helper pattern: start from a good descriptor, break one thing
+    for (int test_case = 0; test_case < 24; test_case++) begin
+      ovf_status_e status;
+      longint      push_addr;
+      int          expected_tag;
+      params = default_params();
+      base_desc(tag, 64'h0001_2000, 4, 64'h0001_8000, 8, 0);
+      write_dets(64'h0001_2000, 4, -1);
+      status       = StatusDescError;
+      push_addr    = addr;
+      expected_tag = tag;
+      case (test_case)
+        0:  words[DescWordMagic] = 32'h4f56_0002;
+        1:  words[DescWordDetCount] = 32'd257;
+        2:  words[DescWordOutCap] = 32'd65;
+        3:  words[DescWordDetLo] = 32'h0001_2008;
+        4:  words[DescWordDetLo] = 32'h0003_fff0;  // last detection past the limit
+        5:  words[DescWordOutLo] = 32'h0001_8040;  // misaligned output
+        6:  words[DescWordOutLo] = 32'h0003_fc80;  // last record past the limit
+        7:  words[DescWordDt] = NanWord;
+        8:  words[DescWordDt] = 32'hbf80_0000;  // negative
+        9:  words[DescWordCos] = 32'h7f80_0000;  // infinite
+        10: words[DescWordEy] = NanWord;
+        11: begin
+          params.q = 32'hbf80_0000;
+          status   = StatusParamError;
+        end
+        12: begin
+          params.r_min = 32'h4348_0001;
+          status = StatusParamError;
+        end
+        13: begin
+          params.m = 4'd0;
+          status   = StatusParamError;
+        end
+        14: begin
+          params.m = 4'd4;
+          params.n = 4'd3;
+          status   = StatusParamError;
+        end
+        15: begin
+          params.n = 4'd9;
+          params.m = 4'd2;
+          status   = StatusParamError;
+        end
+        16: begin
+          params.k = 4'd0;
+          status   = StatusParamError;
+        end
+        17: begin
+          params.gamma = 32'h7f80_0000;
+          status = StatusParamError;
+        end
+        18: begin
+          push_addr = addr + 32;
+          expected_tag = 0;
+        end  // misaligned descriptor
+        19: begin
+          push_addr = 64'h0000_ffc0;
+          expected_tag = 0;
+        end  // below the window
+        20: begin
+          expected_tag = 0;
+          error_beat[(addr>>3)+3] = 1'b1;
+        end  // SLVERR
+        21: begin
+          // Zero capacity: the output address is not checked
+          words[DescWordOutCap] = 32'd0;
+          words[DescWordOutLo] = 32'h0100_0000;
+          status = StatusOk;
+        end
+        22: begin
+          // Both bad: the descriptor error wins
+          words[DescWordMagic] = 32'h0;
+          params.k = 4'd0;
+        end
+        default: begin
+          params.p0_vel = 32'h8000_0000;  // negative zero is not negative
+          status = StatusOk;
+        end
+      endcase
+      write_desc(addr);
+      push_desc(push_addr, params);
+      expected.push_back(status);
+      tags.push_back(expected_tag);
+      addr += 64;
+      tag++;
+      // Keep the queue at most four deep like the real one
+      while (desc_queue.size() >= 4) @(posedge clk);
+    end
+    wait_completions(expected.size(), 40_000, "descriptor checks");
+    foreach (expected[i]) begin
+      expect_compl($sformatf("descriptor check %0d", i), i, tags[i], expected[i]);
+    end
+    $display("descriptor checks: %0d completions checked", expected.size());
+    foreach (step_log[i]) begin
+      if (step_log[i].kind == StepSetup && i > 0 && step_log.size() < 2) fail("unexpected steps");
+    end
+  endtask
+
+  // Detection list read error: the frame completes OK with the flag, every
+  // detection counts as rejected and nothing is born.
+  task automatic test_det_read_error();
+    reset_bench();
+    preset_tracks('{34});
+    base_desc(21, 64'h0001_2000, 40, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 40, -1);
+    error_beat[(64'h0001_2000>>3)+35] = 1'b1;
+    push_desc(64'h0001_0000, default_params());
+    wait_completions(1, 10_000, "detection read error");
+    expect_compl("detection read error", 0, 21, StatusOk);
+    if (compl_log.size() > 0) begin
+      if (!compl_log[0].det_read_error || compl_log[0].rejected != 16'd40
+          || compl_log[0].births != 16'd0 || compl_log[0].records != 16'd1) begin
+        fail($sformatf(
+             "detection read error: flag %0d rejected %0d births %0d records %0d",
+             compl_log[0].det_read_error,
+             compl_log[0].rejected,
+             compl_log[0].births,
+             compl_log[0].records
+             ));
+      end
+    end
+    if (beats_loaded >= 70)
+      fail($sformatf("detection read error: %0d beats reached the store", beats_loaded));
+  endtask
+
+  // Budget ends a frame while its list is still being read with slow
+  // responses (DR-4). Its beats must be dropped, its completion must wait for
+  // them, and the next descriptor must read its own beats.
+  task automatic test_budget_mid_load();
+    int beats_at_clear;
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35});
+    latency_low  = 30;
+    latency_high = 40;
+    // 200 detections is 25 bursts; budget 100 passes after SETUP and two PREDICTs
+    base_desc(31, 64'h0001_4000, 200, 64'h0001_8000, 16, 100);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_4000, 200, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(32, 64'h0001_2000, 3, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_2000, 3, -1);
+    push_desc(64'h0001_0040, default_params());
+    window_rd_beats   = 0;
+    window_load_beats = 0;
+    window_open       = 1'b0;
+    // The window opens when the frame ends at its step boundary
+    wait (u_dut.load_kill);
+    @(posedge clk);
+    @(negedge clk);
+    window_open = 1'b1;
+    wait (client_clear);
+    window_open = 1'b0;
+    beats_at_clear = beats_loaded;
+    wait_completions(2, 20_000, "budget mid-load");
+    expect_compl("budget mid-load", 0, 31, StatusBudget);
+    expect_compl("budget mid-load", 1, 32, StatusOk);
+    if (compl_log.size() > 1) begin
+      int charge;
+      charge = CyclesSetup + 2 * CyclesPredict;
+      if (compl_log[0].charge != 32'(charge) || compl_log[0].records != 0) begin
+        fail($sformatf(
+             "budget mid-load: charge %0d records %0d, expected %0d 0",
+             compl_log[0].charge,
+             compl_log[0].records,
+             charge
+             ));
+      end
+      if (compl_log[1].rejected != 0 || compl_log[1].births != 16'd3) begin
+        fail($sformatf(
+             "budget mid-load: next frame rejected %0d births %0d",
+             compl_log[1].rejected,
+             compl_log[1].births
+             ));
+      end
+    end
+    if (beats_at_clear >= 400) fail("budget mid-load: the whole list was loaded");
+    if (client_clears != 1) fail($sformatf("budget mid-load: %0d clears", client_clears));
+    if (window_rd_beats == 0 || window_load_beats != 0) begin
+      fail($sformatf(
+           "budget mid-load: %0d beats returned after the end, %0d reached the store",
+           window_rd_beats,
+           window_load_beats
+           ));
+    end
+    $display("budget mid-load: %0d beats loaded, %0d returned after the end and dropped",
+             beats_at_clear, window_rd_beats);
+  endtask
+
+  // A partition fault during the GATE pass
+  task automatic test_part_fault();
+    reset_bench();
+    preset_tracks('{40, 41});
+    gate_steps_cfg[40] = 3;
+    base_desc(41, 64'h0001_2000, 4, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 4, -1);
+    push_desc(64'h0001_0000, default_params());
+    wait (step_valid && step_req.kind == StepGate);
+    @(negedge clk);
+    part_fault = 1'b1;
+    @(negedge clk);
+    part_fault = 1'b0;
+    wait_completions(1, 5_000, "partition fault");
+    expect_compl("partition fault", 0, 41, StatusPartFault);
+    if (client_clears != 1) fail("partition fault: tracks not cleared");
+    foreach (step_log[i]) begin
+      if (step_log[i].kind inside {StepPick, StepUpdate, StepBirth}) begin
+        fail("partition fault: steps ran after the fault");
+        break;
+      end
+    end
+  endtask
+
+  // Soft reset in mid-LOAD with the next descriptor fetched and two queued
+  task automatic test_soft_reset();
+    reset_bench();
+    preset_tracks('{32, 40, 47});
+    latency_low  = 20;
+    latency_high = 30;
+    for (int f = 0; f < 4; f++) begin
+      base_desc(51 + f, 64'h0001_4000, 120, 64'h0001_8000, 16, 0);
+      write_desc(64'h0001_0000 + 64 * f);
+      push_desc(64'h0001_0000 + 64 * f, default_params());
+    end
+    write_dets(64'h0001_4000, 120, -1);
+    wait (step_valid && step_req.kind == StepPredict && step_req.slot == 40);
+    @(negedge clk);
+    soft_reset = 1'b1;
+    @(negedge clk);
+    soft_reset = 1'b0;
+    if (!soft_reset_busy) fail("soft reset: not busy");
+    wait (!soft_reset_busy);
+    repeat (2) @(posedge clk);
+    if (compl_log.size() != 4)
+      fail($sformatf("soft reset: %0d completions, expected 4", compl_log.size()));
+    expect_compl("soft reset", 0, 51, StatusAborted);
+    for (int f = 1; f < 4; f++) expect_compl("soft reset", f, 0, StatusAborted);
+    if (client_clears != 1) fail("soft reset: tracks not cleared");
+    if (desc_queue.size() != 0) fail("soft reset: queue not emptied");
+    // A frame after the reset runs normally
+    base_desc(60, 64'h0001_2000, 2, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0800);
+    write_dets(64'h0001_2000, 2, -1);
+    push_desc(64'h0001_0800, default_params());
+    wait_completions(5, 5_000, "soft reset");
+    expect_compl("soft reset", 4, 60, StatusOk);
+    if (compl_log.size() > 4 && compl_log[4].births != 16'd2) fail("soft reset: next frame births");
+  endtask
+
+  // Two frames back to back with slow output writes: the second frame's
+  // descriptor is read during the first, its SETUP follows the first BIRTH
+  // pass at once, and the first frame drains beside the second one's steps.
+  task automatic test_overlap();
+    int setup_two;
+    int birth_one_end;
+    reset_bench();
+    preset_tracks('{32, 33});
+    drain_cycles = 60;
+    base_desc(71, 64'h0001_2000, 3, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 3, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(72, 64'h0001_3000, 2, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 2, -1);
+    push_desc(64'h0001_0040, default_params());
+    wait_completions(2, 10_000, "overlap");
+    expect_compl("overlap", 0, 71, StatusOk);
+    expect_compl("overlap", 1, 72, StatusOk);
+    setup_two     = -1;
+    birth_one_end = -1;
+    foreach (step_log[i]) begin
+      if (step_log[i].kind == StepSetup && i > 0) setup_two = step_start_cycle[i];
+      if (step_log[i].kind == StepBirth && setup_two < 0) birth_one_end = step_start_cycle[i];
+    end
+    if (setup_two < 0 || compl_cycle.size() < 1 || setup_two > compl_cycle[0]) begin
+      fail($sformatf(
+           "overlap: second SETUP at %0d, first completion at %0d",
+           setup_two,
+           (compl_cycle.size() > 0) ? compl_cycle[0] : -1
+           ));
+    end
+    if (setup_two - birth_one_end > 40) begin
+      fail($sformatf("overlap: SETUP %0d cycles after the last BIRTH", setup_two - birth_one_end));
+    end
+    if (compl_log.size() > 1 && (compl_log[0].records != 16'd5 || compl_log[1].records != 16'd7)) begin
+      fail($sformatf(
+           "overlap: records %0d and %0d, expected 5 and 7",
+           compl_log[0].records,
+           compl_log[1].records
+           ));
+    end
+    $display(
+        "overlap: second SETUP %0d cycles after the last BIRTH start, %0d before the first completion",
+        setup_two - birth_one_end, compl_cycle[0] - setup_two);
+  endtask
+
+  // The global enable gates the start of frames only
+  task automatic test_global_enable();
+    reset_bench();
+    global_enable = 1'b0;
+    base_desc(91, 64'h0001_2000, 2, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 2, -1);
+    push_desc(64'h0001_0000, default_params());
+    repeat (200) @(posedge clk);
+    if (desc_queue.size() != 1 || step_log.size() != 0 || frame_busy) begin
+      fail("global enable: a frame started while disabled");
+    end
+    if (!has_work) fail("global enable: queued descriptor not seen as work");
+    global_enable = 1'b1;
+    wait (step_log.size() != 0);
+    global_enable = 1'b0;
+    wait_completions(1, 5_000, "global enable");
+    expect_compl("global enable", 0, 91, StatusOk);
+  endtask
+
+  // Births stop at a full partition and the rest are counted as dropped
+  task automatic test_full_partition();
+    int slots[$];
+    reset_bench();
+    for (int s = FirstSlot; s <= LastSlot - 2; s++) slots.push_back(s);
+    preset_tracks(slots);
+    base_desc(81, 64'h0001_2000, 7, 64'h0001_8000, 32, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 7, -1);
+    push_desc(64'h0001_0000, default_params());
+    wait_completions(1, 20_000, "full partition");
+    expect_compl("full partition", 0, 81, StatusOk);
+    if (compl_log.size() > 0 && (compl_log[0].births != 16'd2 || compl_log[0].births_dropped != 16'd5)) begin
+      fail($sformatf(
+           "full partition: births %0d dropped %0d, expected 2 5",
+           compl_log[0].births,
+           compl_log[0].births_dropped
+           ));
+    end
+  endtask
+
+  // WATCHDOG
+  initial begin
+    #20_000_000;
+    fail("watchdog: test did not finish");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    errors = 0;
+    void'($urandom(32'd2024));
+    test_normal_frame();
+    test_two_rounds();
+    test_desc_checks();
+    test_det_read_error();
+    test_budget_mid_load();
+    test_part_fault();
+    test_soft_reset();
+    test_overlap();
+    test_full_partition();
+    test_global_enable();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

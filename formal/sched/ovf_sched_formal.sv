@@ -1,0 +1,115 @@
+// Proof harness of the scheduler at three clients.
+module ovf_sched_formal
+  import ovf_pkg::*;
+(
+  input logic        clk_i,
+  input logic        rst_ni,
+  input logic [15:0] quantum_i,
+  input logic [ 3:0] weight0_i,
+  input logic [ 3:0] weight1_i,
+  input logic [ 3:0] weight2_i,
+  input logic [ 2:0] has_work_i,
+  input logic [ 2:0] client_clear_i,
+  input logic [ 2:0] step_valid_i,
+  input logic        eng_done_i,
+  input logic [15:0] done_cycles_i
+);
+
+  localparam ovf_cfg_t Cfg = '{
+      Clients: 3,
+      Tracks: 64,
+      Detections: 256,
+      Lanes: 8,
+      DescQueueDepth: 4,
+      ComplQueueDepth: 4,
+      AxiAddrWidth: 40,
+      AxiIdWidth: 4
+  };
+
+  localparam logic [15:0] LongestStep = 16'd300;
+
+  logic          [             3:0] weight       [3];
+  ovf_step_req_t                    step_req     [3];
+  logic          [             2:0] step_grant;
+  logic          [             2:0] step_done;
+  ovf_step_rsp_t                    step_rsp;
+  logic                             eng_valid;
+  ovf_step_req_t                    eng_req;
+  logic                             eng_ready;
+  ovf_step_rsp_t                    eng_rsp;
+  logic          [CounterWidth-1:0] engine_cycles[3];
+
+  assign weight[0] = weight0_i;
+  assign weight[1] = weight1_i;
+  assign weight[2] = weight2_i;
+
+  for (genvar c = 0; c < 3; c++) begin : g_req
+    always_comb begin
+      step_req[c]        = '0;
+      step_req[c].client = ClientWidth'(c);
+    end
+  end
+
+  always_comb begin
+    eng_rsp        = '0;
+    eng_rsp.cycles = done_cycles_i;
+  end
+
+  ovf_sched #(
+    .Cfg(Cfg)
+  ) u_sched (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .quantum_i      (quantum_i),
+    .weight_i       (weight),
+    .has_work_i     (has_work_i),
+    .client_clear_i (client_clear_i),
+    .step_valid_i   (step_valid_i),
+    .step_req_i     (step_req),
+    .step_grant_o   (step_grant),
+    .step_done_o    (step_done),
+    .step_rsp_o     (step_rsp),
+    .eng_valid_o    (eng_valid),
+    .eng_req_o      (eng_req),
+    .eng_ready_i    (eng_ready),
+    .eng_done_i     (eng_done_i),
+    .eng_rsp_i      (eng_rsp),
+    .engine_cycles_o(engine_cycles)
+  );
+
+  // ENVIRONMENT
+  logic       started_q = 1'b0;
+  logic       busy_q;
+  logic [2:0] held_q;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      held_q <= '0;
+    end else begin
+      if (eng_valid && eng_ready) begin
+        busy_q <= 1'b1;
+      end else if (eng_done_i) begin
+        busy_q <= 1'b0;
+      end
+      held_q <= step_valid_i & ~step_grant;
+    end
+  end
+
+  assign eng_ready = !busy_q;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    assume (!eng_done_i || busy_q);
+    assume (done_cycles_i != '0 && done_cycles_i <= LongestStep);
+    assume ((held_q & ~step_valid_i) == '0);
+    assume ((step_valid_i & ~has_work_i) == '0);
+    assume (quantum_i != '0);
+    assume (weight0_i != '0 && weight1_i != '0 && weight2_i != '0);
+  end
+
+endmodule

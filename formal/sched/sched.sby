@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top ovf_sched_formal ovf_pkg.sv ovf_sched.sv ovf_sched_formal.sv
+prep -top ovf_sched_formal
+async2sync
+
+[files]
+../../rtl/ovf_pkg.sv
+../../rtl/ovf_sched.sv
+ovf_sched_formal.sv

@@ -1,0 +1,993 @@
+// Frame control of one client: descriptor fetch, passes, completion and resets.
+module ovf_frame_ctl
+  import ovf_pkg::*;
+#(
+  parameter ovf_cfg_t    Cfg         = OvfDefaultCfg,
+  parameter int unsigned ClientIndex = 0
+) (
+  input logic           clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input logic           rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input logic           global_enable_i,
+  input ovf_partition_t partition_i,
+
+  // Queues
+  input  logic            desc_valid_i,
+  input  ovf_desc_entry_t desc_entry_i,
+  output logic            desc_pop_o,
+  output logic            compl_push_o,
+  output ovf_compl_t      compl_entry_o,
+
+  // Control and status
+  input  logic soft_reset_i,
+  output logic soft_reset_busy_o,
+  output logic client_clear_o,
+  input  logic part_fault_i,
+  output logic frame_busy_o,
+  output logic has_work_o,
+
+  // Read port
+  output logic         rd_req_valid_o,
+  output ovf_rd_req_t  rd_req_o,
+  input  logic         rd_req_ready_i,
+  input  logic         rd_beat_valid_i,
+  input  ovf_rd_beat_t rd_beat_i,
+  input  logic         rd_outstanding_i,
+  input  logic         wr_outstanding_i,
+
+  // Detection store
+  output logic                     load_start_o,
+  output logic                     load_beat_valid_o,
+  output logic [             63:0] load_beat_o,
+  output logic                     load_error_o,
+  input  logic                     load_done_i,
+  input  logic [DetCountWidth-1:0] det_stored_i,
+  input  logic [DetCountWidth-1:0] det_rejected_i,
+
+  // Frame context
+  output ovf_frame_ctx_t frame_ctx_o,
+  output ovf_meas_ctx_t  meas_ctx_o,
+
+  // Steps
+  output logic          step_valid_o,
+  output ovf_step_req_t step_req_o,
+  input  logic          step_grant_i,
+  input  logic          step_done_i,
+  // The slot bits of the gate unit carry the PREDICT and GATE results
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ovf_step_rsp_t step_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slot and association state
+  input  logic [Cfg.Tracks-1:0] slot_valid_i,
+  input  logic [Cfg.Tracks-1:0] slot_live_i,
+  input  logic [Cfg.Tracks-1:0] slot_matched_i,
+  input  logic [Cfg.Tracks-1:0] slot_npd_i,
+  input  logic [Cfg.Tracks-1:0] slot_below_rmin_i,
+  output logic                  assoc_start_o,
+  output logic [  DetWidth-1:0] birth_cursor_o,
+  input  logic                  birth_next_valid_i,
+  input  logic [  DetWidth-1:0] birth_next_i,
+  input  logic                  free_valid_i,
+  input  logic [ SlotWidth-1:0] free_slot_i,
+
+  // Output records
+  output logic        out_start_o,
+  input  logic        out_room_i,
+  input  logic        out_idle_i,
+  input  logic        out_error_i,
+  input  logic [15:0] out_records_i,
+  input  logic        out_overflow_i,
+  input  logic [15:0] npd_deleted_i,
+  input  logic [15:0] below_rmin_i,
+  input  logic [15:0] births_i
+);
+
+  localparam int unsigned Tracks = Cfg.Tracks;
+  localparam int unsigned SlotIndexWidth = $clog2(Cfg.Tracks);
+  localparam int unsigned DescWords = DescBytes / 4;
+
+  // The gate unit updates its birth candidate within two cycles of a cursor
+  // or matched-bit change, so BIRTH decisions wait this long. Slot bits are
+  // registered once and need no wait.
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleWidth = 2;
+
+  localparam logic [ClientWidth-1:0] Client = ClientWidth'(ClientIndex);
+
+  typedef enum logic [2:0] {
+    NextEmpty,
+    NextAddr,
+    NextFetch,
+    NextRead,
+    NextCheck,
+    NextOk,
+    NextErr
+  } next_state_e;
+
+  typedef enum logic [3:0] {
+    RunIdle,
+    RunSetup,
+    RunPredict,
+    RunLoadWait,
+    RunGate,
+    RunPick,
+    RunOutWait,
+    RunUpdate,
+    RunBirth,
+    RunEnd
+  } run_phase_e;
+
+  typedef enum logic [2:0] {
+    SeekSettle,
+    SeekWalk,
+    SeekDecide,
+    SeekRequest,
+    SeekRun
+  } seek_e;
+
+  typedef enum logic [1:0] {
+    LoadIdle,
+    LoadStart,
+    LoadRun,
+    LoadFinish
+  } load_state_e;
+
+  typedef enum logic [2:0] {
+    EndStop,
+    EndWait,
+    EndClear,
+    EndSettle,
+    EndPost
+  } end_state_e;
+
+  typedef enum logic [2:0] {
+    ResetIdle,
+    ResetStop,
+    ResetWait,
+    ResetPost,
+    ResetClear,
+    ResetSettle
+  } reset_state_e;
+
+  // NEXT DESCRIPTOR
+  next_state_e                          next_state_q;
+  ovf_desc_entry_t                      next_entry_q;
+  logic            [       AddrWidth:0] next_last_q;
+  logic            [              31:0] next_words_q      [DescWords];
+  logic                                 next_read_error_q;
+  ovf_status_e                          next_status_q;
+  logic            [              31:0] next_tag_q;
+  ovf_desc_t                            next_desc_q;
+
+  // RUNNING FRAME
+  logic                                 run_valid_q;
+  run_phase_e                           run_phase_q;
+  seek_e                                seek_q;
+  ovf_frame_ctx_t                       run_ctx_q;
+  logic            [              31:0] charge_q;
+  logic            [   SettleWidth-1:0] settle_q;
+  logic            [       SlotWidth:0] cursor_q;
+  logic                                 again_q;
+  logic            [     SlotWidth-1:0] slot_q;
+  ovf_step_req_t                        step_q;
+  logic            [    RoundWidth-1:0] round_q;
+  logic                                 round_match_q;
+  logic            [ DetCountWidth-1:0] pairs_q;
+  logic            [ DetCountWidth-1:0] births_q;
+  logic                                 birth_end_q;
+  logic            [      DetWidth-1:0] birth_cursor_q;
+  logic                                 fault_q;
+  end_state_e                           end_state_q;
+  ovf_status_e                          end_status_q;
+
+  // LOAD
+  load_state_e                          load_state_q;
+  logic                                 load_done_q;
+  logic                                 det_error_q;
+  logic            [ DetCountWidth-1:0] rejected_q;
+  logic            [   SettleWidth-1:0] load_settle_q;
+
+  // DRAINING FRAME
+  logic                                 drain_valid_q;
+  logic            [   SettleWidth-1:0] drain_settle_q;
+  logic                                 drain_fault_q;
+  ovf_compl_t                           drain_entry_q;
+
+  // SOFT RESET
+  reset_state_e                         reset_state_q;
+  logic            [   SettleWidth-1:0] reset_settle_q;
+  logic                                 reset_drain_q;
+  logic                                 reset_run_q;
+  logic                                 reset_next_q;
+
+  // Sub-unit links
+  logic                                 desc_fetch;
+  logic                                 desc_taken;
+  logic                                 desc_kill;
+  logic                                 desc_busy;
+  logic                                 desc_beat_valid;
+  logic            [               2:0] desc_beat_index;
+  logic            [              63:0] desc_beat;
+  logic                                 desc_beat_error;
+  logic                                 load_go;
+  logic                                 load_kill;
+  logic                                 load_busy;
+  logic                                 check_start;
+  logic                                 check_done;
+  ovf_status_e                          check_status;
+  ovf_desc_t                            check_desc;
+  logic                                 walk_start;
+  logic            [        Tracks-1:0] walk_bits;
+  logic                                 walk_valid;
+  logic                                 walk_found;
+  logic            [     SlotWidth-1:0] walk_slot;
+  logic            [SlotIndexWidth-1:0] walk_index;
+
+  // Decisions
+  logic                                 fetch_allowed;
+  logic                                 promote;
+  logic                                 budget_over;
+  logic                                 end_now;
+  logic                                 in_step;
+  logic                                 step_end;
+  logic                                 birth_done;
+  logic                                 post_drain;
+  logic                                 post_run;
+  logic                                 post_next;
+  logic                                 post_reset;
+  ovf_compl_t                           reset_entry;
+  logic                                 reset_pop;
+  logic            [       AddrWidth:0] desc_last;
+  logic            [ DetCountWidth-1:0] births_left;
+
+  // READS
+  ovf_frame_rd u_rd (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .desc_fetch_i     (desc_fetch),
+    .desc_addr_i      (next_entry_q.addr),
+    .desc_taken_o     (desc_taken),
+    .desc_kill_i      (desc_kill),
+    .desc_busy_o      (desc_busy),
+    .desc_beat_valid_o(desc_beat_valid),
+    .desc_beat_index_o(desc_beat_index),
+    .desc_beat_o      (desc_beat),
+    .desc_beat_error_o(desc_beat_error),
+    .load_go_i        (load_go),
+    .load_addr_i      (run_ctx_q.desc.det_addr),
+    .load_beats_i     ({run_ctx_q.desc.det_count, 1'b0}),
+    .load_kill_i      (load_kill),
+    .load_busy_o      (load_busy),
+    .load_beat_valid_o(load_beat_valid_o),
+    .load_beat_o      (load_beat_o),
+    .load_error_o     (load_error_o),
+    .rd_req_valid_o   (rd_req_valid_o),
+    .rd_req_o         (rd_req_o),
+    .rd_req_ready_i   (rd_req_ready_i),
+    .rd_beat_valid_i  (rd_beat_valid_i),
+    .rd_beat_i        (rd_beat_i)
+  );
+
+  ovf_frame_check #(
+    .Cfg(Cfg)
+  ) u_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (check_start),
+    .words_i (next_words_q),
+    .params_i(next_entry_q.params),
+    .base_i  (partition_i.base),
+    .limit_i (partition_i.limit),
+    .done_o  (check_done),
+    .status_o(check_status),
+    .desc_o  (check_desc)
+  );
+
+  ovf_frame_walk #(
+    .Cfg(Cfg)
+  ) u_walk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .first_i (partition_i.first),
+    .last_i  (partition_i.last),
+    .start_i (walk_start),
+    .cursor_i(cursor_q),
+    .bits_i  (walk_bits),
+    .valid_o (walk_valid),
+    .found_o (walk_found),
+    .slot_o  (walk_slot)
+  );
+
+  // NEXT DESCRIPTOR
+  // Fetched once the running frame's list is loaded, so the two never share
+  // the read port, and held checked until the running frame's BIRTH ends.
+  assign fetch_allowed = desc_valid_i && global_enable_i && reset_state_q == ResetIdle
+                      && next_state_q == NextEmpty
+                      && (!run_valid_q || load_done_q) && !(run_valid_q && run_phase_q == RunEnd);
+  assign desc_pop_o = fetch_allowed || reset_pop;
+  assign desc_last = (AddrWidth + 1)'(desc_entry_i.addr) + (AddrWidth + 1)'(DescBytes - 1);
+  assign desc_fetch = (next_state_q == NextFetch) && reset_state_q == ResetIdle;
+  assign desc_kill = reset_state_q == ResetStop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_state_q      <= NextEmpty;
+      next_entry_q      <= '0;
+      next_last_q       <= '0;
+      next_read_error_q <= 1'b0;
+      next_status_q     <= StatusOk;
+      next_tag_q        <= '0;
+      next_desc_q       <= '0;
+    end else begin
+      unique case (next_state_q)
+        NextEmpty: begin
+          if (fetch_allowed) begin
+            next_entry_q      <= desc_entry_i;
+            next_last_q       <= desc_last;
+            next_read_error_q <= 1'b0;
+            next_tag_q        <= '0;
+            next_state_q      <= NextAddr;
+          end
+        end
+        NextAddr: begin
+          if (next_entry_q.addr[$clog2(
+                  DescBytes
+              )-1:0] != '0 || next_entry_q.addr < partition_i.base ||
+                  next_last_q > (AddrWidth + 1)'(partition_i.limit)) begin
+            next_status_q <= StatusDescError;
+            next_state_q  <= NextErr;
+          end else begin
+            next_state_q <= NextFetch;
+          end
+        end
+        NextFetch: begin
+          if (desc_taken) begin
+            next_state_q <= NextRead;
+          end
+        end
+        NextRead: begin
+          if (desc_beat_valid) begin
+            if (desc_beat_error) begin
+              next_read_error_q <= 1'b1;
+            end
+            if (desc_beat_index == 3'(DescBeats - 1)) begin
+              if (next_read_error_q || desc_beat_error) begin
+                next_status_q <= StatusDescError;
+                next_state_q  <= NextErr;
+              end else begin
+                next_state_q <= NextCheck;
+              end
+            end
+          end
+        end
+        NextCheck: begin
+          if (check_done) begin
+            next_tag_q    <= check_desc.tag;
+            next_desc_q   <= check_desc;
+            next_status_q <= check_status;
+            next_state_q  <= (check_status == StatusOk) ? NextOk : NextErr;
+          end
+        end
+        NextOk: begin
+          if (promote) begin
+            next_state_q <= NextEmpty;
+          end
+        end
+        NextErr: begin
+          if (post_next) begin
+            next_state_q <= NextEmpty;
+          end
+        end
+        default: next_state_q <= NextEmpty;
+      endcase
+
+      // A soft reset drops a fetch that was not issued yet
+      if (reset_state_q == ResetStop && next_state_q inside {NextAddr, NextFetch}) begin
+        next_state_q <= NextErr;
+      end
+      if (reset_state_q == ResetPost && post_reset && !reset_drain_q && !reset_run_q
+          && reset_next_q) begin
+        next_state_q <= NextEmpty;
+      end
+    end
+  end
+
+  // The check starts once the last word is in its register
+  logic check_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_start_q <= 1'b0;
+    end else begin
+      check_start_q <= (next_state_q == NextRead) && desc_beat_valid
+                    && desc_beat_index == 3'(DescBeats - 1) && !next_read_error_q
+                    && !desc_beat_error;
+    end
+  end
+
+  assign check_start = check_start_q;
+
+  // Descriptor words, beat b carrying words 2b and 2b + 1
+  for (genvar w = 0; w < DescWords; w++) begin : g_word
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_words_q[w] <= '0;
+      end else if (next_state_q == NextRead && desc_beat_valid
+                   && desc_beat_index == 3'(w / 2)) begin
+        next_words_q[w] <= desc_beat[32*(w%2)+:32];
+      end
+    end
+  end
+
+  // RUNNING FRAME
+  assign promote     = !run_valid_q && next_state_q == NextOk && reset_state_q == ResetIdle;
+  assign budget_over = run_ctx_q.desc.budget != '0 && charge_q > run_ctx_q.desc.budget;
+  assign end_now     = reset_state_q != ResetIdle || fault_q || budget_over;
+  assign in_step     = run_valid_q && seek_q inside {SeekRequest, SeekRun};
+  assign step_end    = seek_q == SeekRun && step_done_i;
+
+  assign walk_index  = walk_slot[SlotIndexWidth-1:0];
+
+  // Slots each pass walks over
+  always_comb begin
+    unique case (run_phase_q)
+      RunGate, RunPick: walk_bits = slot_live_i & slot_valid_i;
+      default:          walk_bits = slot_valid_i;
+    endcase
+  end
+
+  assign walk_start = run_valid_q && seek_q == SeekSettle && settle_q == '0 && !again_q
+                   && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate};
+
+  assign birth_done = seek_q == SeekDecide && run_phase_q == RunBirth
+                   && !end_now && (birth_end_q || !birth_next_valid_i || !free_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_valid_q    <= 1'b0;
+      run_phase_q    <= RunIdle;
+      seek_q         <= SeekDecide;
+      run_ctx_q      <= '0;
+      charge_q       <= '0;
+      settle_q       <= '0;
+      cursor_q       <= '0;
+      again_q        <= 1'b0;
+      slot_q         <= '0;
+      step_q         <= '0;
+      round_q        <= '0;
+      round_match_q  <= 1'b0;
+      pairs_q        <= '0;
+      births_q       <= '0;
+      birth_end_q    <= 1'b0;
+      birth_cursor_q <= '0;
+      end_state_q    <= EndStop;
+      end_status_q   <= StatusOk;
+    end else begin
+      // Step handshake and charge, common to every pass
+      if (seek_q == SeekRequest && step_grant_i) begin
+        seek_q <= SeekRun;
+      end
+      if (step_end) begin
+        charge_q <= (charge_q > ~32'(step_rsp_i.cycles)) ? '1 : charge_q + 32'(step_rsp_i.cycles);
+        seek_q   <= SeekSettle;
+        settle_q <= (run_phase_q == RunBirth) ? SettleWidth'(SettleCycles - 1) : '0;
+      end
+      if (seek_q == SeekSettle) begin
+        if (settle_q != '0) begin
+          settle_q <= settle_q - 1'b1;
+        end else if (again_q || !(run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate})) begin
+          seek_q <= SeekDecide;
+        end else begin
+          seek_q <= SeekWalk;
+        end
+      end
+      if (seek_q == SeekWalk && walk_valid) begin
+        seek_q <= SeekDecide;
+      end
+
+      unique case (run_phase_q)
+        RunIdle: begin
+          if (promote) begin
+            run_valid_q   <= 1'b1;
+            run_phase_q   <= RunSetup;
+            seek_q        <= SeekDecide;
+            run_ctx_q     <= '{desc: next_desc_q, params: next_entry_q.params};
+            charge_q      <= '0;
+            pairs_q       <= '0;
+            births_q      <= '0;
+            birth_end_q   <= 1'b0;
+            round_match_q <= 1'b0;
+            again_q       <= 1'b0;
+          end
+        end
+
+        RunSetup: begin
+          if (seek_q == SeekDecide) begin
+            if (end_now) begin
+              run_phase_q <= RunEnd;
+              end_state_q <= EndStop;
+            end else begin
+              step_q        <= '0;
+              step_q.kind   <= StepSetup;
+              step_q.client <= Client;
+              seek_q        <= SeekRequest;
+            end
+          end
+          if (step_end) begin
+            run_phase_q <= RunPredict;
+            cursor_q    <= '0;
+          end
+        end
+
+        RunPredict, RunGate, RunPick, RunUpdate: begin
+          if (seek_q == SeekDecide) begin
+            if (end_now) begin
+              run_phase_q <= RunEnd;
+              end_state_q <= EndStop;
+            end else if (again_q) begin
+              // Further GATE step of the same slot
+              step_q.first <= 1'b0;
+              seek_q       <= SeekRequest;
+            end else if (walk_found) begin
+              slot_q        <= walk_slot;
+              step_q        <= '0;
+              step_q.client <= Client;
+              step_q.slot   <= walk_slot;
+              step_q.round  <= round_q;
+              unique case (run_phase_q)
+                RunPredict: step_q.kind <= StepPredict;
+                RunGate: begin
+                  step_q.kind  <= StepGate;
+                  step_q.first <= 1'b1;
+                end
+                RunPick:    step_q.kind <= StepPick;
+                default: begin
+                  step_q.kind       <= StepUpdate;
+                  step_q.matched    <= slot_matched_i[walk_index];
+                  step_q.npd        <= slot_npd_i[walk_index];
+                  step_q.below_rmin <= slot_below_rmin_i[walk_index];
+                end
+              endcase
+              if (run_phase_q != RunUpdate || out_room_i) begin
+                seek_q <= SeekRequest;
+              end
+            end else begin
+              // End of the pass
+              seek_q   <= SeekSettle;
+              settle_q <= SettleWidth'(SettleCycles - 1);
+              cursor_q <= '0;
+              unique case (run_phase_q)
+                RunPredict: begin
+                  run_phase_q <= RunLoadWait;
+                  seek_q      <= SeekDecide;
+                end
+                RunGate: run_phase_q <= RunPick;
+                RunPick: begin
+                  if (round_match_q) begin
+                    run_phase_q   <= RunGate;
+                    round_q       <= round_q + 1'b1;
+                    round_match_q <= 1'b0;
+                  end else begin
+                    run_phase_q <= RunOutWait;
+                    seek_q      <= SeekDecide;
+                  end
+                end
+                default: begin
+                  run_phase_q    <= RunBirth;
+                  birth_cursor_q <= '0;
+                end
+              endcase
+            end
+          end
+          if (step_end) begin
+            again_q  <= run_phase_q == RunGate && step_rsp_i.gate_more;
+            cursor_q <= (SlotWidth + 1)'(slot_q) + 1'b1;
+            if (run_phase_q == RunPick && step_rsp_i.matched) begin
+              round_match_q <= 1'b1;
+              pairs_q       <= pairs_q + 1'b1;
+            end
+          end
+        end
+
+        RunLoadWait: begin
+          if (end_now) begin
+            run_phase_q <= RunEnd;
+            end_state_q <= EndStop;
+          end else if (load_done_q) begin
+            run_phase_q   <= RunGate;
+            round_q       <= round_q + 1'b1;
+            round_match_q <= 1'b0;
+            seek_q        <= SeekSettle;
+            settle_q      <= SettleWidth'(SettleCycles - 1);
+          end
+        end
+
+        // Output counters belong to the draining frame until it completes
+        RunOutWait: begin
+          if (end_now) begin
+            run_phase_q <= RunEnd;
+            end_state_q <= EndStop;
+          end else if (!drain_valid_q) begin
+            run_phase_q <= RunUpdate;
+            seek_q      <= SeekSettle;
+            settle_q    <= SettleWidth'(SettleCycles - 1);
+          end
+        end
+
+        RunBirth: begin
+          if (seek_q == SeekDecide) begin
+            if (end_now) begin
+              run_phase_q <= RunEnd;
+              end_state_q <= EndStop;
+            end else if (birth_done) begin
+              run_valid_q <= 1'b0;
+              run_phase_q <= RunIdle;
+            end else if (out_room_i) begin
+              step_q        <= '0;
+              step_q.kind   <= StepBirth;
+              step_q.client <= Client;
+              step_q.slot   <= free_slot_i;
+              step_q.det    <= birth_next_i;
+              seek_q        <= SeekRequest;
+            end
+          end
+          if (step_end) begin
+            births_q       <= births_q + 1'b1;
+            birth_cursor_q <= step_q.det + 1'b1;
+            if ((DetCountWidth)'(step_q.det) + 1'b1 >= det_stored_i) begin
+              birth_end_q <= 1'b1;
+            end
+          end
+        end
+
+        // Early end: no step is in flight here
+        RunEnd: begin
+          if (reset_state_q == ResetIdle) begin
+            unique case (end_state_q)
+              EndStop: begin
+                end_status_q <= fault_q ? StatusPartFault : StatusBudget;
+                end_state_q  <= EndWait;
+              end
+              EndWait: begin
+                if (!drain_valid_q && !load_busy && !rd_outstanding_i && !wr_outstanding_i) begin
+                  end_state_q <= EndClear;
+                end
+              end
+              EndClear: begin
+                end_state_q <= EndSettle;
+                settle_q    <= SettleWidth'(SettleCycles - 1);
+              end
+              EndSettle: begin
+                if (settle_q != '0) begin
+                  settle_q <= settle_q - 1'b1;
+                end else if (!rd_outstanding_i && !wr_outstanding_i) begin
+                  end_state_q <= EndPost;
+                end
+              end
+              EndPost: begin
+                run_valid_q <= 1'b0;
+                run_phase_q <= RunIdle;
+              end
+              default: end_state_q <= EndStop;
+            endcase
+          end else if (reset_state_q == ResetPost && post_reset && !reset_drain_q && reset_run_q) begin
+            run_valid_q <= 1'b0;
+            run_phase_q <= RunIdle;
+          end
+        end
+
+        default: run_phase_q <= RunIdle;
+      endcase
+    end
+  end
+
+  assign step_valid_o = run_valid_q && seek_q == SeekRequest;
+  assign step_req_o = step_q;
+  assign frame_ctx_o = run_ctx_q;
+  assign meas_ctx_o = '{
+          ex: run_ctx_q.desc.ex,
+          ey: run_ctx_q.desc.ey,
+          r_min: run_ctx_q.params.r_min
+      };
+  assign birth_cursor_o = birth_cursor_q;
+
+  // Pulses
+  logic assoc_start_q;
+  logic out_start_q;
+  logic client_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assoc_start_q  <= 1'b0;
+      out_start_q    <= 1'b0;
+      client_clear_q <= 1'b0;
+    end else begin
+      assoc_start_q <= run_phase_q == RunLoadWait && !end_now && load_done_q;
+      out_start_q <= run_phase_q == RunOutWait && !end_now && !drain_valid_q;
+      client_clear_q <= (run_phase_q == RunEnd && reset_state_q == ResetIdle && end_state_q == EndClear)
+                     || reset_state_q == ResetClear;
+    end
+  end
+
+  assign assoc_start_o  = assoc_start_q;
+  assign out_start_o    = out_start_q;
+  assign client_clear_o = client_clear_q;
+
+  // Partition faults end the running frame, or mark the draining one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+    end else if (run_phase_q == RunEnd || !run_valid_q) begin
+      fault_q <= 1'b0;
+    end else if (part_fault_i) begin
+      fault_q <= 1'b1;
+    end
+  end
+
+  // LOAD
+  // The list is read into the detection store beside the PREDICT pass.
+  assign load_go      = load_state_q == LoadStart && run_ctx_q.desc.det_count != '0;
+  assign load_start_o = load_state_q == LoadStart;
+  assign load_kill    = load_state_q != LoadIdle && run_phase_q == RunEnd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_state_q  <= LoadIdle;
+      load_done_q   <= 1'b0;
+      det_error_q   <= 1'b0;
+      rejected_q    <= '0;
+      load_settle_q <= '0;
+    end else begin
+      unique case (load_state_q)
+        LoadIdle: begin
+          if (promote) begin
+            load_state_q <= LoadStart;
+            load_done_q  <= 1'b0;
+            det_error_q  <= 1'b0;
+            rejected_q   <= '0;
+          end
+        end
+        LoadStart: begin
+          load_state_q  <= LoadRun;
+          load_settle_q <= SettleWidth'(SettleCycles - 1);
+        end
+        LoadRun: begin
+          if (load_error_o) begin
+            det_error_q <= 1'b1;
+          end
+          if (load_settle_q != '0) begin
+            load_settle_q <= load_settle_q - 1'b1;
+          end else if (!load_busy) begin
+            load_state_q  <= LoadFinish;
+            load_settle_q <= SettleWidth'(SettleCycles - 1);
+          end
+        end
+        LoadFinish: begin
+          if (load_settle_q != '0) begin
+            load_settle_q <= load_settle_q - 1'b1;
+          end else if (load_done_i) begin
+            load_state_q <= LoadIdle;
+            load_done_q  <= 1'b1;
+            rejected_q   <= det_error_q ? run_ctx_q.desc.det_count : det_rejected_i;
+          end
+        end
+        default: load_state_q <= LoadIdle;
+      endcase
+      if (run_phase_q == RunEnd && load_state_q != LoadIdle) begin
+        load_state_q <= LoadIdle;
+      end
+    end
+  end
+
+  // DRAIN AND COMPLETION
+  assign births_left = det_stored_i - pairs_q - births_q;
+
+  // The frame's records may still be in flight while the next frame runs its
+  // first passes. Its counters stay valid because the next frame's UPDATE
+  // waits for this completion.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q  <= 1'b0;
+      drain_settle_q <= '0;
+      drain_fault_q  <= 1'b0;
+      drain_entry_q  <= '0;
+    end else begin
+      if (birth_done) begin
+        drain_valid_q <= 1'b1;
+        drain_settle_q <= SettleWidth'(SettleCycles - 1);
+        drain_fault_q <= 1'b0;
+        drain_entry_q <= '0;
+        drain_entry_q.tag <= run_ctx_q.desc.tag;
+        drain_entry_q.status <= StatusOk;
+        drain_entry_q.det_read_error <= det_error_q;
+        drain_entry_q.rejected <= 16'(rejected_q);
+        drain_entry_q.births_dropped  <= (!birth_end_q && birth_next_valid_i && !free_valid_i)
+                                       ? 16'(births_left) : '0;
+        drain_entry_q.charge <= charge_q;
+      end else if (drain_valid_q) begin
+        if (drain_settle_q != '0) begin
+          drain_settle_q <= drain_settle_q - 1'b1;
+        end
+        if (part_fault_i && !run_valid_q) begin
+          drain_fault_q <= 1'b1;
+        end
+        if (post_drain || (reset_state_q == ResetPost && post_reset && reset_drain_q)) begin
+          drain_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign post_drain = drain_valid_q && drain_settle_q == '0 && out_idle_i
+                   && reset_state_q == ResetIdle;
+  assign post_run   = run_valid_q && run_phase_q == RunEnd && end_state_q == EndPost
+                   && reset_state_q == ResetIdle;
+  assign post_next  = next_state_q == NextErr && !run_valid_q && !drain_valid_q
+                   && reset_state_q == ResetIdle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compl_push_o  <= 1'b0;
+      compl_entry_o <= '0;
+    end else begin
+      compl_push_o  <= post_drain || post_run || post_next || post_reset;
+      compl_entry_o <= '0;
+      if (post_drain) begin
+        compl_entry_o <= drain_entry_q;
+        if (drain_fault_q) begin
+          compl_entry_o        <= '0;
+          compl_entry_o.tag    <= drain_entry_q.tag;
+          compl_entry_o.status <= StatusPartFault;
+          compl_entry_o.charge <= drain_entry_q.charge;
+        end else begin
+          compl_entry_o.out_write_error <= out_error_i;
+          compl_entry_o.out_overflow    <= out_overflow_i;
+          compl_entry_o.records         <= out_records_i;
+          compl_entry_o.npd_deleted     <= npd_deleted_i;
+          compl_entry_o.below_rmin      <= below_rmin_i;
+          compl_entry_o.births          <= births_i;
+        end
+      end else if (post_run) begin
+        compl_entry_o.tag    <= run_ctx_q.desc.tag;
+        compl_entry_o.status <= end_status_q;
+        compl_entry_o.charge <= charge_q;
+      end else if (post_next) begin
+        compl_entry_o.tag    <= next_tag_q;
+        compl_entry_o.status <= next_status_q;
+      end else if (post_reset) begin
+        compl_entry_o <= reset_entry;
+      end
+    end
+  end
+
+  // SOFT RESET
+  // The running frame stops at its step boundary, every transfer returns,
+  // then each frame in flight and each queued descriptor gets an ABORTED
+  // completion in queue order before the client's state is cleared.
+  always_comb begin
+    reset_entry        = '0;
+    reset_entry.status = StatusAborted;
+    if (reset_drain_q) begin
+      reset_entry.tag    = drain_entry_q.tag;
+      reset_entry.charge = drain_entry_q.charge;
+    end else if (reset_run_q) begin
+      reset_entry.tag    = run_ctx_q.desc.tag;
+      reset_entry.charge = charge_q;
+    end else if (reset_next_q) begin
+      reset_entry.tag = next_tag_q;
+    end
+  end
+
+  assign post_reset = reset_state_q == ResetPost
+                   && (reset_drain_q || reset_run_q || reset_next_q || desc_valid_i);
+  assign reset_pop  = reset_state_q == ResetPost && !reset_drain_q && !reset_run_q
+                   && !reset_next_q && desc_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_state_q  <= ResetIdle;
+      reset_settle_q <= '0;
+      reset_drain_q  <= 1'b0;
+      reset_run_q    <= 1'b0;
+      reset_next_q   <= 1'b0;
+    end else begin
+      unique case (reset_state_q)
+        ResetIdle: begin
+          if (soft_reset_i) begin
+            reset_state_q <= ResetStop;
+          end
+        end
+        ResetStop: begin
+          if (!run_valid_q || run_phase_q == RunEnd) begin
+            reset_state_q <= ResetWait;
+          end
+        end
+        ResetWait: begin
+          if (!desc_busy && !load_busy && !rd_outstanding_i && !wr_outstanding_i) begin
+            reset_state_q <= ResetPost;
+            reset_drain_q <= drain_valid_q;
+            reset_run_q   <= run_valid_q;
+            reset_next_q  <= next_state_q != NextEmpty;
+          end
+        end
+        ResetPost: begin
+          if (reset_drain_q) begin
+            reset_drain_q <= 1'b0;
+          end else if (reset_run_q) begin
+            reset_run_q <= 1'b0;
+          end else if (reset_next_q) begin
+            reset_next_q <= 1'b0;
+          end else if (!desc_valid_i) begin
+            reset_state_q <= ResetClear;
+          end
+        end
+        ResetClear: begin
+          reset_state_q  <= ResetSettle;
+          reset_settle_q <= SettleWidth'(SettleCycles - 1);
+        end
+        ResetSettle: begin
+          if (reset_settle_q != '0) begin
+            reset_settle_q <= reset_settle_q - 1'b1;
+          end else if (!rd_outstanding_i && !wr_outstanding_i) begin
+            reset_state_q <= ResetIdle;
+          end
+        end
+        default: reset_state_q <= ResetIdle;
+      endcase
+    end
+  end
+
+  assign soft_reset_busy_o = reset_state_q != ResetIdle;
+  assign frame_busy_o      = run_valid_q || drain_valid_q || next_state_q != NextEmpty
+                          || reset_state_q != ResetIdle;
+  assign has_work_o = run_valid_q || next_state_q != NextEmpty || desc_valid_i;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  step_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_valid_o && !step_grant_i |=> step_valid_o && $stable(
+      step_req_o
+  ))
+  else $error("step request dropped before its grant");
+
+  done_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done_i |-> seek_q == SeekRun)
+  else $error("step done without a step");
+
+  ctx_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_step |=> $stable(
+      frame_ctx_o
+  ) || !in_step)
+  else $error("frame context changed during a step");
+
+  one_completion_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {post_drain, post_run, post_next, post_reset}
+  ))
+  else $error("two completions in one cycle");
+
+  order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   post_next |-> !run_valid_q && !drain_valid_q)
+  else $error("descriptor error posted ahead of an earlier frame");
+
+  update_after_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_start_o |-> !drain_valid_q)
+  else $error("output counters restarted while a frame drains");
+
+  own_client_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_o |-> step_req_o.client == Client)
+  else $error("step of another client");
+
+  step_in_partition_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_valid_o && step_req_o.kind inside {StepPredict, StepGate, StepPick, StepUpdate}
+                   |-> step_req_o.slot >= partition_i.first && step_req_o.slot <= partition_i.last)
+  else $error("step on a slot outside the partition");
+`endif
+
+endmodule

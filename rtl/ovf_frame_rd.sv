@@ -1,0 +1,263 @@
+// Read bursts of one client's frame control and the steering of their beats.
+module ovf_frame_rd
+  import ovf_pkg::*;
+#(
+  parameter int unsigned Depth = AxiMaxOutstanding
+) (
+  input logic clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Descriptor fetch
+  input  logic                 desc_fetch_i,       // held until taken
+  input  logic [AddrWidth-1:0] desc_addr_i,
+  output logic                 desc_taken_o,
+  input  logic                 desc_kill_i,
+  output logic                 desc_busy_o,
+  output logic                 desc_beat_valid_o,
+  output logic [          2:0] desc_beat_index_o,
+  output logic [         63:0] desc_beat_o,
+  output logic                 desc_beat_error_o,
+
+  // Detection list
+  input  logic                   load_go_i,          // pulse
+  input  logic [  AddrWidth-1:0] load_addr_i,
+  input  logic [DetCountWidth:0] load_beats_i,
+  input  logic                   load_kill_i,
+  output logic                   load_busy_o,
+  output logic                   load_beat_valid_o,
+  output logic [           63:0] load_beat_o,
+  output logic                   load_error_o,       // pulse on the first error beat
+
+  // Client read port
+  output logic         rd_req_valid_o,
+  output ovf_rd_req_t  rd_req_o,
+  input  logic         rd_req_ready_i,
+  input  logic         rd_beat_valid_i,
+  input  ovf_rd_beat_t rd_beat_i
+);
+
+  localparam int unsigned PtrWidth = $clog2(Depth);
+  localparam int unsigned LevelWidth = $clog2(Depth + 1);
+  localparam int unsigned BeatWidth = 5;
+  localparam logic [BeatWidth-1:0] MaxBeats = BeatWidth'(AxiMaxBurstBeats);
+
+  typedef enum logic {
+    KindDesc,
+    KindDet
+  } kind_e;
+
+  typedef struct packed {
+    kind_e                kind;
+    logic [BeatWidth-1:0] beats;
+  } entry_t;
+
+  // BURST FIFO
+  entry_t                        entry_q        [Depth];
+  logic        [      Depth-1:0] dead_q;
+  logic        [   PtrWidth-1:0] head_q;
+  logic        [   PtrWidth-1:0] tail_q;
+  logic        [ LevelWidth-1:0] level_q;
+  logic        [  BeatWidth-1:0] beat_q;
+
+  // Staged request
+  logic                          stage_valid_q;
+  ovf_rd_req_t                   stage_q;
+
+  // Detection list walk
+  logic                          load_active_q;
+  logic        [  AddrWidth-1:0] load_addr_q;
+  logic        [DetCountWidth:0] load_left_q;
+
+  logic                          push;
+  entry_t                        push_entry;
+  ovf_rd_req_t                   push_req;
+  logic                          pop;
+  logic                          head_last;
+  entry_t                        head;
+  logic                          beat_error_det;
+  logic        [      Depth-1:0] desc_entries;
+  logic        [      Depth-1:0] det_entries;
+  logic        [      Depth-1:0] live;
+  logic        [  BeatWidth-1:0] load_burst;
+
+  assign head      = entry_q[head_q];
+  assign head_last = (beat_q == head.beats - 1'b1);
+  assign pop       = rd_beat_valid_i && (level_q != '0) && head_last;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_kind
+    assign live[e]         = (PtrWidth'(e) - head_q) < PtrWidth'(level_q)
+                           || (level_q == LevelWidth'(Depth));
+    assign desc_entries[e] = live[e] && entry_q[e].kind == KindDesc;
+    assign det_entries[e] = live[e] && entry_q[e].kind == KindDet;
+  end
+
+  // ISSUE
+  // A request is staged together with its FIFO entry and held until the
+  // port takes it, so a killed burst still goes out but its beats are dropped.
+  assign load_burst = (load_left_q > (DetCountWidth + 1)'(AxiMaxBurstBeats))
+                    ? MaxBeats : BeatWidth'(load_left_q);
+
+  always_comb begin
+    push       = 1'b0;
+    push_entry = '0;
+    push_req   = '0;
+    if (!stage_valid_q && level_q != LevelWidth'(Depth)) begin
+      if (desc_fetch_i) begin
+        push             = 1'b1;
+        push_entry.kind  = KindDesc;
+        push_entry.beats = BeatWidth'(DescBeats);
+        push_req.addr    = desc_addr_i;
+        push_req.beats   = BeatWidth'(DescBeats);
+      end else if (load_active_q && !load_kill_i && load_left_q != '0) begin
+        push             = 1'b1;
+        push_entry.kind  = KindDet;
+        push_entry.beats = load_burst;
+        push_req.addr    = load_addr_q;
+        push_req.beats   = load_burst;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_q       <= '0;
+    end else if (push) begin
+      stage_valid_q <= 1'b1;
+      stage_q       <= push_req;
+    end else if (rd_req_ready_i) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  assign desc_taken_o   = push && push_entry.kind == KindDesc;
+  assign rd_req_valid_o = stage_valid_q;
+  assign rd_req_o       = stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_active_q <= 1'b0;
+      load_addr_q   <= '0;
+      load_left_q   <= '0;
+    end else if (load_go_i) begin
+      load_active_q <= 1'b1;
+      load_addr_q   <= load_addr_i;
+      load_left_q   <= load_beats_i;
+    end else if (load_kill_i || beat_error_det) begin
+      load_active_q <= 1'b0;
+      load_left_q   <= '0;
+    end else if (push && push_entry.kind == KindDet) begin
+      load_addr_q <= load_addr_q + AddrWidth'({push_entry.beats, 3'b000});
+      load_left_q <= load_left_q - (DetCountWidth + 1)'(push_entry.beats);
+      if (load_left_q == (DetCountWidth + 1)'(push_entry.beats)) begin
+        load_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      level_q <= '0;
+      beat_q  <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (rd_beat_valid_i && level_q != '0) begin
+        beat_q <= pop ? '0 : beat_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (push && !pop) begin
+        level_q <= level_q + 1'b1;
+      end else if (pop && !push) begin
+        level_q <= level_q - 1'b1;
+      end
+    end
+  end
+
+  // Entries are marked dead in place. The FIFO is a few flops, so the
+  // marking is parallel and never a search.
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q[e] <= '0;
+        dead_q[e]  <= 1'b0;
+      end else if (push && tail_q == PtrWidth'(e)) begin
+        entry_q[e] <= push_entry;
+        dead_q[e]  <= 1'b0;
+      end else if ((desc_kill_i && desc_entries[e])
+                || ((load_kill_i || beat_error_det) && det_entries[e])) begin
+        dead_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  // STEERING
+  logic head_dead;
+
+  assign head_dead = dead_q[head_q];
+  assign beat_error_det = rd_beat_valid_i && (level_q != '0) && !head_dead && !load_kill_i
+                       && head.kind == KindDet && rd_beat_i.error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_beat_valid_o <= 1'b0;
+      desc_beat_index_o <= '0;
+      desc_beat_o       <= '0;
+      desc_beat_error_o <= 1'b0;
+      load_beat_valid_o <= 1'b0;
+      load_beat_o       <= '0;
+      load_error_o      <= 1'b0;
+    end else begin
+      desc_beat_valid_o <= rd_beat_valid_i && (level_q != '0) && !head_dead && !desc_kill_i
+                         && head.kind == KindDesc;
+      desc_beat_index_o <= beat_q[2:0];
+      desc_beat_o <= rd_beat_i.data;
+      desc_beat_error_o <= rd_beat_i.error;
+      load_beat_valid_o <= rd_beat_valid_i && (level_q != '0) && !head_dead && !load_kill_i
+                         && head.kind == KindDet && !rd_beat_i.error;
+      load_beat_o <= rd_beat_i.data;
+      load_error_o <= beat_error_det;
+    end
+  end
+
+  assign desc_busy_o = (desc_entries != '0);
+  assign load_busy_o = load_active_q || (det_entries != '0) || load_beat_valid_o || load_error_o;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  beat_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_beat_valid_i |-> level_q != '0)
+  else $error("read beat without an issued burst");
+
+  beat_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_beat_valid_i && level_q != '0 |-> rd_beat_i.last == head_last)
+  else $error("read beat count disagrees with the burst");
+
+  request_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ))
+  else $error("read request dropped before it was taken");
+
+  request_beats_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o |-> rd_req_o.beats != '0 && rd_req_o.beats <= MaxBeats)
+  else $error("read request of a bad length");
+
+  if (Depth != (1 << PtrWidth)) begin : g_depth_check
+    $error("burst FIFO depth must be a power of two");
+  end
+`endif
+
+endmodule
