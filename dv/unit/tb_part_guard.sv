@@ -1,0 +1,399 @@
+// Unit testbench of the partition guard: commit checks and access checks against a model.
+module tb_part_guard;
+  import ovf_pkg::*;
+
+  // Three clients, so that index 3 is a client that is not built
+  localparam ovf_cfg_t Cfg = '{
+    Clients: 3,
+    Tracks: 64,
+    Detections: 256,
+    Lanes: 8,
+    DescQueueDepth: 4,
+    ComplQueueDepth: 4,
+    AxiAddrWidth: 40,
+    AxiIdWidth: 4
+  };
+
+  localparam int unsigned ClientCount = Cfg.Clients;
+  localparam int unsigned TrackCount = Cfg.Tracks;
+  localparam int unsigned WatchdogCycles = 100_000;
+  localparam int unsigned RandomRounds = 3000;
+
+  logic                             clk;
+  logic                             rst_n;
+
+  ovf_partition_t                   stage          [ClientCount];
+  logic           [ClientCount-1:0] client_busy;
+  logic                             commit_valid;
+  logic           [ClientWidth-1:0] commit_client;
+  logic                             commit_ok;
+  ovf_partition_t                   active         [ClientCount];
+  logic                             commit_clear;
+  ovf_partition_t                   commit_old;
+  ovf_partition_t                   commit_new;
+  logic                             trk_chk_valid;
+  logic           [ClientWidth-1:0] trk_chk_client;
+  logic           [  SlotWidth-1:0] trk_chk_slot;
+  logic                             trk_chk_ok;
+  logic                             rd_chk_valid;
+  logic           [ClientWidth-1:0] rd_chk_client;
+  logic           [  AddrWidth-1:0] rd_chk_addr;
+  logic           [  AddrWidth-1:0] rd_chk_last;
+  logic                             rd_chk_ok;
+  logic                             wr_chk_valid;
+  logic           [ClientWidth-1:0] wr_chk_client;
+  logic           [  AddrWidth-1:0] wr_chk_addr;
+  logic           [  AddrWidth-1:0] wr_chk_last;
+  logic                             wr_chk_ok;
+  logic           [ClientCount-1:0] fault;
+
+  ovf_part_guard #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .stage_i         (stage),
+    .client_busy_i   (client_busy),
+    .commit_valid_i  (commit_valid),
+    .commit_client_i (commit_client),
+    .commit_ok_o     (commit_ok),
+    .active_o        (active),
+    .commit_clear_o  (commit_clear),
+    .commit_old_o    (commit_old),
+    .commit_new_o    (commit_new),
+    .trk_chk_valid_i (trk_chk_valid),
+    .trk_chk_client_i(trk_chk_client),
+    .trk_chk_slot_i  (trk_chk_slot),
+    .trk_chk_ok_o    (trk_chk_ok),
+    .rd_chk_valid_i  (rd_chk_valid),
+    .rd_chk_client_i (rd_chk_client),
+    .rd_chk_addr_i   (rd_chk_addr),
+    .rd_chk_last_i   (rd_chk_last),
+    .rd_chk_ok_o     (rd_chk_ok),
+    .wr_chk_valid_i  (wr_chk_valid),
+    .wr_chk_client_i (wr_chk_client),
+    .wr_chk_addr_i   (wr_chk_addr),
+    .wr_chk_last_i   (wr_chk_last),
+    .wr_chk_ok_o     (wr_chk_ok),
+    .fault_o         (fault)
+  );
+
+  // CLOCK, WATCHDOG AND ERRORS
+  int     errors = 0;
+  longint cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WatchdogCycles)) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("[%0t] ERROR: %s", $time, msg);
+  endfunction
+
+  // MODEL
+  ovf_partition_t model_active[ClientCount];
+  bit             model_window[ClientCount];  // a window was committed
+
+  function automatic bit overlaps(logic [63:0] a_first, logic [63:0] a_last, logic [63:0] b_first,
+                                  logic [63:0] b_last);
+    return !(a_last < b_first || b_last < a_first);
+  endfunction
+
+  function automatic bit model_commit_ok(int c);
+    ovf_partition_t s;
+    if (c >= ClientCount) return 1'b0;
+    s = stage[c];
+    if (client_busy[c]) return 1'b0;
+    if (s.first > s.last || int'(s.last) >= TrackCount) return 1'b0;
+    if (s.base > s.limit || s.limit >= (64'd1 << Cfg.AxiAddrWidth)) return 1'b0;
+    for (int o = 0; o < ClientCount; o++) begin
+      if (o == c) continue;
+      if (overlaps(
+          64'(s.first), 64'(s.last), 64'(model_active[o].first), 64'(model_active[o].last)
+        ))
+        return 1'b0;
+      if (model_window[o] && overlaps(s.base, s.limit, model_active[o].base, model_active[o].limit))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit model_trk_ok(int c, int slot);
+    return c < ClientCount && slot >= int'(model_active[c].first) && slot <= int'(model_active[c].last);
+  endfunction
+
+  function automatic bit model_addr_ok(int c, logic [63:0] first, logic [63:0] last);
+    return c < ClientCount && model_window[c] && first <= last
+        && first >= model_active[c].base && last <= model_active[c].limit;
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < ClientCount; c++) begin
+      model_active[c].first = SlotWidth'(c * (TrackCount / ClientCount));
+      model_active[c].last = SlotWidth'((c + 1) * (TrackCount / ClientCount) - 1);
+      model_active[c].base = '0;
+      model_active[c].limit = '0;
+      model_window[c] = 1'b0;
+    end
+  endfunction
+
+  // DRIVERS
+  // Inputs change after the falling edge, outputs are compared just before
+  // the rising edge.
+  int commits_accepted = 0;
+  int commits_refused = 0;
+  int faults_expected      [ClientCount];
+  int faults_seen          [ClientCount];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < ClientCount; c++) begin
+        if (fault[c]) faults_seen[c]++;
+      end
+    end
+  end
+
+  task automatic idle_inputs();
+    commit_valid  = 1'b0;
+    trk_chk_valid = 1'b0;
+    rd_chk_valid  = 1'b0;
+    wr_chk_valid  = 1'b0;
+  endtask
+
+  // One commit attempt, checked against the model
+  task automatic commit(int c, bit expect_ok, string what);
+    bit model_ok;
+    ovf_partition_t old_part;
+    @(negedge clk);
+    idle_inputs();
+    commit_valid  = 1'b1;
+    commit_client = ClientWidth'(c);
+    #1;
+    model_ok = model_commit_ok(c);
+    if (model_ok != expect_ok) fail($sformatf("%s: model says %0d", what, model_ok));
+    if (commit_ok != expect_ok)
+      fail($sformatf("%s: commit_ok %0d, expected %0d", what, commit_ok, expect_ok));
+    if (expect_ok) begin
+      old_part = model_active[c];
+      model_active[c] = stage[c];
+      model_window[c] = 1'b1;
+      commits_accepted++;
+    end else begin
+      commits_refused++;
+    end
+    @(negedge clk);
+    commit_valid = 1'b0;
+    if (commit_clear != expect_ok) fail($sformatf("%s: commit_clear %0d", what, commit_clear));
+    if (expect_ok && (commit_old != old_part || commit_new != stage[c]))
+      fail($sformatf("%s: old or new partition wrong", what));
+    check_active(what);
+  endtask
+
+  task automatic check_active(string what);
+    for (int c = 0; c < ClientCount; c++) begin
+      if (active[c] != model_active[c])
+        fail($sformatf("%s: active partition of client %0d", what, c));
+    end
+  endtask
+
+  function automatic void set_stage(int c, int first, int last, logic [63:0] base,
+                                    logic [63:0] limit);
+    stage[c].first = SlotWidth'(first);
+    stage[c].last  = SlotWidth'(last);
+    stage[c].base  = base;
+    stage[c].limit = limit;
+  endfunction
+
+  // One cycle of access checks, each compared with the model
+  task automatic random_checks();
+    int tc = $urandom_range(3);
+    int rc = $urandom_range(3);
+    int wc = $urandom_range(3);
+    bit exp_trk;
+    bit exp_rd;
+    bit exp_wr;
+    @(negedge clk);
+    trk_chk_valid  = 1'($urandom_range(1));
+    trk_chk_client = ClientWidth'(tc);
+    trk_chk_slot   = SlotWidth'($urandom_range(TrackCount + 3));
+    rd_chk_valid   = 1'($urandom_range(1));
+    rd_chk_client  = ClientWidth'(rc);
+    rd_chk_addr    = random_addr(rc);
+    rd_chk_last    = rd_chk_addr + 64'($urandom_range(200)) - 64'($urandom_range(1) * 8);
+    wr_chk_valid   = 1'($urandom_range(1));
+    wr_chk_client  = ClientWidth'(wc);
+    wr_chk_addr    = random_addr(wc);
+    wr_chk_last    = wr_chk_addr + 64'($urandom_range(200));
+    #1;
+    exp_trk = model_trk_ok(tc, int'(trk_chk_slot));
+    exp_rd  = model_addr_ok(rc, rd_chk_addr, rd_chk_last);
+    exp_wr  = model_addr_ok(wc, wr_chk_addr, wr_chk_last);
+    if (trk_chk_ok != exp_trk)
+      fail($sformatf("track check of client %0d slot %0d", tc, trk_chk_slot));
+    if (rd_chk_ok != exp_rd) fail($sformatf("read check of client %0d at %h", rc, rd_chk_addr));
+    if (wr_chk_ok != exp_wr) fail($sformatf("write check of client %0d at %h", wc, wr_chk_addr));
+    for (int c = 0; c < ClientCount; c++) begin
+      faults_expected[c] += int'((trk_chk_valid && !exp_trk && tc == c)
+                                 || (rd_chk_valid && !exp_rd && rc == c)
+                                 || (wr_chk_valid && !exp_wr && wc == c));
+    end
+  endtask
+
+  function automatic logic [63:0] random_addr(int c);
+    int o = (c < ClientCount) ? c : $urandom_range(ClientCount - 1);
+    case ($urandom_range(
+      3
+    ))
+      0: return model_active[o].base + 64'($urandom_range(64)) - 64'(32);
+      1: return model_active[o].limit - 64'($urandom_range(200));
+      2: return {$urandom, $urandom};
+      default: return model_active[o].base + 64'($urandom_range(4096));
+    endcase
+  endfunction
+
+  function automatic void random_stage(int c);
+    int first = $urandom_range(TrackCount + 2);
+    int span = $urandom_range(24);
+    logic [63:0] base = 64'h1000 * 64'($urandom_range(64));
+    logic [63:0] size = 64'h1000 * 64'($urandom_range(8)) - 1;
+    if ($urandom_range(9) == 0) base = 64'h100_0000_0000 - 64'h1000;  // limit at or past 2^40
+    set_stage(c, first, ($urandom_range(15) == 0) ? first - 1 : first + span, base, ($urandom_range(
+              15) == 0) ? base - 1 : base + size);
+  endfunction
+
+  // TESTS
+  initial begin
+    idle_inputs();
+    client_busy = '0;
+    commit_client = '0;
+    trk_chk_client = '0;
+    trk_chk_slot = '0;
+    rd_chk_client = '0;
+    rd_chk_addr = '0;
+    rd_chk_last = '0;
+    wr_chk_client = '0;
+    wr_chk_addr = '0;
+    wr_chk_last = '0;
+    for (int c = 0; c < ClientCount; c++) begin
+      stage[c] = '0;
+      faults_expected[c] = 0;
+      faults_seen[c] = 0;
+    end
+    rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset partitions, and no window before the first commit
+    check_active("reset");
+    @(negedge clk);
+    rd_chk_valid  = 1'b1;
+    rd_chk_client = 1;
+    rd_chk_addr   = 64'h0;
+    rd_chk_last   = 64'h0;
+    #1;
+    if (rd_chk_ok) fail("reset window grants an access");
+    faults_expected[1]++;
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+    if (faults_seen[1] != 1) fail("no fault pulse for a refused read");
+
+    // Directed commit cases
+    for (int c = 0; c < ClientCount; c++) stage[c] = model_active[c];
+    set_stage(0, 0, 20, 64'h1_0000, 64'h1_ffff);
+    commit(0, 1'b1, "plain commit");
+    set_stage(1, 21, 41, 64'h1_ff00, 64'h2_ffff);
+    commit(1, 1'b0, "window overlap");
+    set_stage(1, 20, 41, 64'h2_0000, 64'h2_ffff);
+    commit(1, 1'b0, "slot overlap");
+    set_stage(1, 41, 21, 64'h2_0000, 64'h2_ffff);
+    commit(1, 1'b0, "first above last");
+    set_stage(1, 21, 64, 64'h2_0000, 64'h2_ffff);
+    commit(1, 1'b0, "last past the tracks");
+    set_stage(1, 21, 41, 64'h2_0000, 64'h1_ffff);
+    commit(1, 1'b0, "base above limit");
+    set_stage(1, 21, 41, 64'h2_0000, 64'h100_0000_0000);
+    commit(1, 1'b0, "limit past the address space");
+    set_stage(1, 21, 41, 64'h2_0000, 64'h2_ffff);
+    client_busy = 3'b010;
+    commit(1, 1'b0, "busy client");
+    client_busy = 3'b001;
+    commit(1, 1'b1, "commit beside a busy client");
+    client_busy = '0;
+    commit(3, 1'b0, "client not built");
+    set_stage(2, 42, 63, 64'h0, 64'hffff);
+    commit(2, 1'b1, "window at zero beside uncommitted reset windows");
+    set_stage(0, 0, 0, 64'h1_0000, 64'h1_0007);
+    commit(0, 1'b1, "shrink to one slot");
+    $display("directed commits checked");
+
+    // Granted accesses at the edges of a window
+    @(negedge clk);
+    rd_chk_valid = 1'b1;
+    rd_chk_client = 0;
+    rd_chk_addr = 64'h1_0000;
+    rd_chk_last = 64'h1_0007;
+    wr_chk_valid = 1'b1;
+    wr_chk_client = 0;
+    wr_chk_addr = 64'h1_0000;
+    wr_chk_last = 64'h1_0008;
+    trk_chk_valid = 1'b1;
+    trk_chk_client = 0;
+    trk_chk_slot = 0;
+    #1;
+    if (!rd_chk_ok || wr_chk_ok || !trk_chk_ok) fail("window edge checks");
+    faults_expected[0]++;
+    @(negedge clk);
+    idle_inputs();
+
+    // Random commits and checks
+    for (int round = 0; round < RandomRounds; round++) begin
+      automatic int c = $urandom_range(3);
+      if ($urandom_range(3) == 0) begin
+        if (c < ClientCount) random_stage(c);
+        client_busy = ClientCount'($urandom_range(7) & $urandom_range(7));
+        commit(c, model_commit_ok(c), "random commit");
+        client_busy = '0;
+      end else begin
+        random_checks();
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (2) @(negedge clk);
+    for (int c = 0; c < ClientCount; c++) begin
+      if (faults_seen[c] != faults_expected[c]) begin
+        fail($sformatf(
+             "client %0d: %0d fault pulses, expected %0d", c, faults_seen[c], faults_expected[c]));
+      end
+    end
+    $display("%0d commits accepted, %0d refused, fault pulses %0d %0d %0d", commits_accepted,
+             commits_refused, faults_seen[0], faults_seen[1], faults_seen[2]);
+    if (commits_accepted < 50 || commits_refused < 50) fail("too few commits of one kind");
+
+    // Reset in the middle restores the reset partitions
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    check_active("second reset");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Unit testbench of the RAM wrappers against a word model, for several shapes.
+module tb_sram;
+
+  localparam int unsigned WatchdogCycles = 50_000;
+  localparam int unsigned RandomCycles = 6000;
+  localparam int unsigned Shapes1p = 4;
+  localparam int unsigned Shapes2p = 3;
+  localparam int unsigned MaxWidth = 128;
+
+  // Shapes that map to tiled macros and to flops
+  localparam int unsigned Depth1p[Shapes1p] = '{8192, 1024, 100, 64};
+  localparam int unsigned Width1p[Shapes1p] = '{128, 106, 7, 100};
+  localparam int unsigned Depth2p[Shapes2p] = '{1024, 512, 2000};
+  localparam int unsigned Width2p[Shapes2p] = '{106, 16, 32};
+
+  logic   clk;
+  int     errors = 0;
+  longint cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WatchdogCycles)) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("[%0t] ERROR: %s", $time, msg);
+  endfunction
+
+  function automatic logic [MaxWidth-1:0] random_word();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  int reads_checked = 0;
+
+  // SINGLE PORT
+  for (genvar s = 0; s < Shapes1p; s++) begin : g_1p
+    localparam int unsigned Depth = Depth1p[s];
+    localparam int unsigned Width = Width1p[s];
+    localparam int unsigned Bits = $clog2(Depth);
+
+    logic             req;
+    logic             we;
+    logic [ Bits-1:0] addr;
+    logic [Width-1:0] wdata;
+    logic [Width-1:0] wmask;
+    logic [Width-1:0] rdata;
+
+    ovf_sram_1p #(
+      .Depth(Depth),
+      .Width(Width)
+    ) u_ram (
+      .clk_i  (clk),
+      .req_i  (req),
+      .we_i   (we),
+      .addr_i (addr),
+      .wdata_i(wdata),
+      .wmask_i(wmask),
+      .rdata_o(rdata)
+    );
+
+    logic [Width-1:0] model        [int];
+    logic [Width-1:0] expected;
+    bit               expect_valid;
+    bit               pending;
+
+    initial begin
+      req = 1'b0;
+      we = 1'b0;
+      addr = '0;
+      wdata = '0;
+      wmask = '0;
+      pending = 1'b0;
+      expect_valid = 1'b0;
+      for (int k = 0; k < int'(RandomCycles); k++) begin
+        @(negedge clk);
+        // The read of the previous cycle is due now and must hold after
+        if (pending && expect_valid && rdata !== expected) begin
+          fail($sformatf("1p shape %0d: read data %h, expected %h", s, rdata, expected));
+        end
+        if (pending) reads_checked++;
+        req = ($urandom_range(3) != 0);
+        we = 1'($urandom_range(1));
+        // Few addresses, so reads often find written words
+        addr = Bits'(($urandom_range(1) != 0) ? $urandom_range(31) : $urandom_range(Depth - 1));
+        wdata = Width'(random_word());
+        wmask = ($urandom_range(1) != 0) ? '1 : Width'(random_word());
+        pending = req && !we;
+        if (req && we) begin
+          automatic logic [Width-1:0] old = model.exists(int'(addr)) ? model[int'(addr)] : 'x;
+          model[int'(addr)] = (old & ~wmask) | (wdata & wmask);
+        end else if (req) begin
+          expect_valid = model.exists(int'(addr)) && !$isunknown(model[int'(addr)]);
+          if (expect_valid) expected = model[int'(addr)];
+        end
+      end
+    end
+  end
+
+  // TWO PORT
+  for (genvar s = 0; s < Shapes2p; s++) begin : g_2p
+    localparam int unsigned Depth = Depth2p[s];
+    localparam int unsigned Width = Width2p[s];
+    localparam int unsigned Bits = $clog2(Depth);
+
+    logic             wr_en;
+    logic [ Bits-1:0] wr_addr;
+    logic [Width-1:0] wr_data;
+    logic [Width-1:0] wr_mask;
+    logic             rd_en;
+    logic [ Bits-1:0] rd_addr;
+    logic [Width-1:0] rd_data;
+
+    ovf_sram_2p #(
+      .Depth(Depth),
+      .Width(Width)
+    ) u_ram (
+      .clk_i    (clk),
+      .wr_en_i  (wr_en),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(wr_data),
+      .wr_mask_i(wr_mask),
+      .rd_en_i  (rd_en),
+      .rd_addr_i(rd_addr),
+      .rd_data_o(rd_data)
+    );
+
+    logic [Width-1:0] model        [int];
+    logic [Width-1:0] expected;
+    bit               expect_valid;
+    bit               pending;
+
+    initial begin
+      wr_en = 1'b0;
+      rd_en = 1'b0;
+      wr_addr = '0;
+      rd_addr = '0;
+      wr_data = '0;
+      wr_mask = '0;
+      pending = 1'b0;
+      expect_valid = 1'b0;
+      for (int k = 0; k < int'(RandomCycles); k++) begin
+        @(negedge clk);
+        if (pending && expect_valid && rd_data !== expected) begin
+          fail($sformatf("2p shape %0d: read data %h, expected %h", s, rd_data, expected));
+        end
+        if (pending) reads_checked++;
+        wr_en   = 1'($urandom_range(1));
+        rd_en   = 1'($urandom_range(1));
+        wr_addr = Bits'(($urandom_range(1) != 0) ? $urandom_range(31) : $urandom_range(Depth - 1));
+        rd_addr = Bits'(($urandom_range(1) != 0) ? $urandom_range(31) : $urandom_range(Depth - 1));
+        // A read of the word written in the same cycle has no defined value
+        if (wr_en && rd_en && wr_addr == rd_addr) rd_en = 1'b0;
+        wr_data = Width'(random_word());
+        wr_mask = ($urandom_range(1) != 0) ? '1 : Width'(random_word());
+        pending = rd_en;
+        if (rd_en) begin
+          expect_valid = model.exists(int'(rd_addr)) && !$isunknown(model[int'(rd_addr)]);
+          if (expect_valid) expected = model[int'(rd_addr)];
+        end
+        if (wr_en) begin
+          automatic logic [Width-1:0] old = model.exists(int'(wr_addr)) ? model[int'(wr_addr)] : 'x;
+          model[int'(wr_addr)] = (old & ~wr_mask) | (wr_data & wr_mask);
+        end
+      end
+    end
+  end
+
+  initial begin
+    repeat (RandomCycles + 5) @(posedge clk);
+    $display("%0d reads checked", reads_checked);
+    if (reads_checked < 1000) fail("too few reads");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,51 @@
+BUILD ?= build
+VERILATOR ?= verilator
+
+HOST_BUILD  := $(BUILD)/host
+HOST_VFLAGS := --binary --timing --assert -Wno-fatal -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+HOST_COMMON := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_rr_arb.sv rtl/ovf_fifo.sv
+HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_rd.sv rtl/ovf_axi_wr.sv rtl/ovf_axi_mgr.sv
+HOST_RTL_tb_client_queue := $(HOST_COMMON) rtl/ovf_client_queue.sv
+HOST_RTL_tb_part_guard   := $(HOST_COMMON) rtl/ovf_part_guard.sv
+HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
+HOST_RTL_tb_sram         := rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv
+
+HOST_TESTS := tb_axi_mgr tb_client_queue tb_part_guard tb_apb_regs tb_sram tb_sram_macro
+
+# The macro test runs the RAM testbench on the PDK's functional SRAM models
+HOST_SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+HOST_MACRO_FILES = $(wildcard $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_*_c2_bm_bist.v) \
+  $(wildcard $(HOST_SRAM_MODELS)/RM_IHPSG13_2P_*_c2_bm_bist.v) \
+  $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(HOST_SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+.PHONY: test-unit
+
+test-unit: $(foreach t,$(HOST_TESTS),$(HOST_BUILD)/$(t).log)
+	@for t in $(HOST_TESTS); do \
+	  grep -q '^TEST PASSED' $(HOST_BUILD)/$$t.log || { echo "$$t failed"; exit 1; }; \
+	done
+	@echo "test-unit passed"
+
+# One simulator and one log per testbench
+define HOST_TEST_RULES
+$(HOST_BUILD)/$(1)/V$(1): $(HOST_RTL_$(1)) dv/unit/$(1).sv
+	@mkdir -p $(HOST_BUILD)/$(1)
+	$(VERILATOR) $(HOST_VFLAGS) --top-module $(1) -Mdir $(HOST_BUILD)/$(1) $$^
+
+$(HOST_BUILD)/$(1).log: $(HOST_BUILD)/$(1)/V$(1)
+	$$< > $$@.tmp; status=$$$$?; cat $$@.tmp; mv $$@.tmp $$@; exit $$$$status
+endef
+
+$(foreach t,$(filter-out tb_sram_macro,$(HOST_TESTS)),$(eval $(call HOST_TEST_RULES,$(t))))
+
+$(HOST_BUILD)/tb_sram_macro/Vtb_sram: $(HOST_RTL_tb_sram) dv/unit/tb_sram.sv
+	@test -f $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	  || { echo "SRAM models not found under PDK_ROOT"; exit 1; }
+	@mkdir -p $(HOST_BUILD)/tb_sram_macro
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 2 --top-module tb_sram \
+	  -Mdir $(HOST_BUILD)/tb_sram_macro +define+SYNTHESIS +define+FUNCTIONAL $^ $(HOST_MACRO_FILES)
+
+$(HOST_BUILD)/tb_sram_macro.log: $(HOST_BUILD)/tb_sram_macro/Vtb_sram
+	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status

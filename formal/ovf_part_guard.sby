@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS --top ovf_part_guard_fv ovf_pkg.sv ovf_part_guard.sv ovf_part_guard_fv.sv
+prep -top ovf_part_guard_fv
+
+[files]
+../rtl/ovf_pkg.sv
+../rtl/ovf_part_guard.sv
+ovf_part_guard_fv.sv

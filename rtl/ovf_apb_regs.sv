@@ -1,0 +1,512 @@
+// APB4 register pages: global configuration, partitions and one page per client.
+module ovf_apb_regs
+  import ovf_pkg::*;
+#(
+  parameter ovf_cfg_t Cfg       = OvfDefaultCfg,
+  parameter type      apb_req_t = ovf_apb_req_t,
+  parameter type      apb_rsp_t = ovf_apb_rsp_t
+) (
+  input  logic                               clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                               rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // PSTRB, PPROT[2:1] and PADDR above the decode are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  apb_req_t                           apb_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output apb_rsp_t                           apb_rsp_o,
+  output logic                               global_enable_o,
+  output logic            [            15:0] quantum_o,
+  output logic            [             3:0] weight_o         [Cfg.Clients],
+  output ovf_partition_t                     stage_o          [Cfg.Clients],
+  input  ovf_partition_t                     active_i         [Cfg.Clients],
+  output logic                               commit_valid_o,
+  output logic            [ ClientWidth-1:0] commit_client_o,
+  input  logic                               commit_ok_i,
+  input  logic            [ Cfg.Clients-1:0] part_fault_i,
+  output logic            [ Cfg.Clients-1:0] client_enable_o,
+  output logic            [ Cfg.Clients-1:0] soft_reset_o,
+  input  logic            [ Cfg.Clients-1:0] soft_reset_busy_i,
+  input  logic            [ Cfg.Clients-1:0] frame_busy_i,
+  output logic            [ Cfg.Clients-1:0] push_valid_o,
+  output ovf_desc_entry_t                    push_entry_o,
+  input  logic            [ Cfg.Clients-1:0] push_ok_i,
+  input  logic            [ Cfg.Clients-1:0] compl_valid_i,
+  input  ovf_compl_t                         compl_head_i     [Cfg.Clients],
+  output logic            [ Cfg.Clients-1:0] compl_pop_o,
+  output logic            [ Cfg.Clients-1:0] irq_enable_o,
+  output logic            [ Cfg.Clients-1:0] irq_clear_o,
+  input  logic            [ Cfg.Clients-1:0] irq_status_i,
+  input  logic            [             2:0] desc_level_i     [Cfg.Clients],
+  input  logic            [             2:0] compl_level_i    [Cfg.Clients],
+  input  logic            [CounterWidth-1:0] frames_i         [Cfg.Clients],
+  input  logic            [CounterWidth-1:0] engine_cycles_i  [Cfg.Clients]
+);
+
+  localparam int unsigned Clients = Cfg.Clients;
+  localparam int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1;
+  localparam int unsigned PageBits = 12;
+  localparam int unsigned PartWords = 6;
+
+  // Reset values of the client parameters
+  localparam f32_t ResetVarRange = 32'h3c23_d70a;  // 0.01
+  localparam f32_t ResetVarAzimuth = 32'h38d1_b717;  // 1e-4
+  localparam f32_t ResetVarDoppler = 32'h3c23_d70a;  // 0.01
+  localparam f32_t ResetQ = 32'h3f80_0000;  // 1.0
+  localparam f32_t ResetGamma = 32'h4180_0000;  // 16.0
+  localparam f32_t ResetP0Pos = 32'h3f80_0000;  // 1.0
+  localparam f32_t ResetP0Vel = 32'h41c8_0000;  // 25.0
+  localparam f32_t ResetP0Acc = 32'h4080_0000;  // 4.0
+  localparam f32_t ResetRMin = 32'h3f80_0000;  // 1.0
+  localparam f32_t ResetRMax = 32'h4348_0000;  // 200.0
+  localparam logic [3:0] ResetM = 4'd2;
+  localparam logic [3:0] ResetN = 4'd3;
+  localparam logic [3:0] ResetK = 4'd3;
+  localparam logic [15:0] ResetQuantum = 16'd128;
+  localparam logic [3:0] ResetWeight = 4'd1;
+
+  // CTRL and status bits
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlSoftReset = 1;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // Client indices are compared with the build size first, so they are only narrowed
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t narrow(logic [31:0] client);
+    return index_t'(client);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ovf_partition_t reset_partition(int unsigned client);
+    ovf_partition_t part;
+    part.first = SlotWidth'(client * (Cfg.Tracks / Clients));
+    part.last  = SlotWidth'((client + 1) * (Cfg.Tracks / Clients) - 1);
+    part.base  = '0;
+    part.limit = '0;
+    return part;
+  endfunction
+
+  function automatic logic [31:0] partition_word(ovf_partition_t part, logic [2:0] word);
+    case (word)
+      3'd0:    return 32'(part.first);
+      3'd1:    return 32'(part.last);
+      3'd2:    return part.base[31:0];
+      3'd3:    return part.base[63:32];
+      3'd4:    return part.limit[31:0];
+      default: return part.limit[63:32];
+    endcase
+  endfunction
+
+  // Second completion word
+  typedef struct packed {
+    logic        valid;
+    logic [19:0] unused_high;
+    logic        out_overflow;
+    logic        out_write_error;
+    logic        det_read_error;
+    logic [3:0]  unused_low;
+    ovf_status_e status;
+  } compl_flags_t;
+
+  function automatic logic [31:0] compl_word(ovf_compl_t entry, int unsigned word);
+    compl_flags_t flags;
+    flags                 = '0;
+    flags.valid           = 1'b1;
+    flags.out_overflow    = entry.out_overflow;
+    flags.out_write_error = entry.out_write_error;
+    flags.det_read_error  = entry.det_read_error;
+    flags.status          = entry.status;
+    case (word)
+      0:       return entry.tag;
+      1:       return flags;
+      2:       return {entry.rejected, entry.records};
+      3:       return {entry.births_dropped, entry.births};
+      4:       return {entry.below_rmin, entry.npd_deleted};
+      default: return entry.charge;
+    endcase
+  endfunction
+
+  // ACCESS DECODE
+  logic          access;
+  logic          write;
+  logic          privileged;
+  logic   [ 2:0] page;
+  logic   [11:0] offset;
+  logic          global_page;
+  logic          client_page;
+  index_t        client;
+  logic   [31:0] wdata;
+
+  assign access      = apb_req_i.psel && apb_req_i.penable;
+  assign write       = apb_req_i.pwrite;
+  assign privileged  = apb_req_i.pprot[0];
+  assign page        = apb_req_i.paddr[ApbDecodeWidth-1:PageBits];
+  assign offset      = apb_req_i.paddr[PageBits-1:0];
+  assign wdata       = apb_req_i.pwdata;
+  assign global_page = (page == '0);
+  assign client_page = (page != '0) && (32'(page) <= Clients);
+  assign client      = narrow(32'(page) - 1);
+
+  // Global block decode of weights and partitions
+  logic         weight_hit;
+  index_t       weight_client;
+  logic         stage_hit;
+  logic         active_hit;
+  index_t       part_client;
+  logic   [2:0] part_word;
+  logic         part_hit;
+
+  assign weight_client = narrow(32'(offset - RegWeightBase) >> 2);
+  assign weight_hit    = (offset >= RegWeightBase)
+                      && (32'(offset) < 32'(RegWeightBase) + 4 * Clients)
+                      && (offset[1:0] == 2'b00);
+
+  assign part_client = narrow(32'(offset[7:5]));
+  assign part_word = offset[4:2];
+  assign part_hit    = (32'(offset[7:0]) < 32'(RegPartStride) * Clients)
+                    && (32'(part_word) < PartWords)
+                    && (offset[1:0] == 2'b00);
+  assign stage_hit = (offset[11:8] == RegStageBase[11:8]) && part_hit;
+  assign active_hit = (offset[11:8] == RegActiveBase[11:8]) && part_hit;
+
+  // REGISTERS
+  logic                              global_enable_q;
+  logic           [            15:0] quantum_q;
+  logic           [             3:0] weight_q                                         [Clients];
+  logic           [     Clients-1:0] fault_q;
+  ovf_partition_t                    stage_q                                          [Clients];
+  logic           [     Clients-1:0] enable_q;
+  logic           [     Clients-1:0] soft_reset_q;
+  logic           [            31:0] desc_lo_q                                        [Clients];
+  logic           [            31:0] desc_hi_q                                        [Clients];
+  logic           [     Clients-1:0] irq_enable_q;
+  logic           [CounterWidth-1:0] refused_q                                        [Clients];
+  ovf_params_t                       params_q                                         [Clients];
+
+  // READ MUX AND ERRORS
+  logic                              hit;  // a register occupies the offset
+  logic                              read_only;
+  logic                              refused;  // a write that the register turns down
+  logic           [            31:0] rdata;
+  logic                              soft_reset_running;
+  logic                              commit_index_ok;
+
+  assign soft_reset_running = soft_reset_busy_i[client] || soft_reset_q[client];
+  assign commit_index_ok    = (wdata < 32'(Clients));
+
+  always_comb begin
+    hit       = 1'b0;
+    read_only = 1'b0;
+    refused   = 1'b0;
+    rdata     = '0;
+
+    if (global_page) begin
+      hit = 1'b1;
+      unique case (offset)
+        RegId: begin
+          read_only = 1'b1;
+          rdata     = OvfIdValue;
+        end
+        RegSizes: begin
+          read_only = 1'b1;
+          rdata     = {16'b0, 8'(Cfg.Lanes), 4'b0, 4'(Clients)};
+        end
+        RegSizes2: begin
+          read_only = 1'b1;
+          rdata     = {16'(Cfg.Detections), 16'(Cfg.Tracks)};
+        end
+        RegEnable: begin
+          rdata = 32'(global_enable_q);
+        end
+        RegQuantum: begin
+          rdata   = 32'(quantum_q);
+          refused = (wdata[15:0] == '0);
+        end
+        RegFault: begin
+          rdata = 32'(fault_q);
+        end
+        RegCommit: begin
+          refused = !commit_index_ok || !commit_ok_i;
+        end
+        default: begin
+          if (weight_hit) begin
+            rdata   = 32'(weight_q[weight_client]);
+            refused = (wdata[3:0] == '0);
+          end else if (stage_hit) begin
+            rdata = partition_word(stage_q[part_client], part_word);
+          end else if (active_hit) begin
+            read_only = 1'b1;
+            rdata     = partition_word(active_i[part_client], part_word);
+          end else begin
+            hit = 1'b0;
+          end
+        end
+      endcase
+    end else if (client_page) begin
+      hit = 1'b1;
+      unique case (offset)
+        RegCtrl: begin
+          rdata = {30'b0, soft_reset_running, enable_q[client]};
+        end
+        RegStatus: begin
+          read_only = 1'b1;
+          rdata = {
+            19'b0,
+            irq_status_i[client],
+            1'b0,
+            compl_level_i[client],
+            1'b0,
+            desc_level_i[client],
+            2'b0,
+            soft_reset_running,
+            frame_busy_i[client]
+          };
+        end
+        RegDescLo: begin
+          rdata = desc_lo_q[client];
+        end
+        RegDescHi: begin
+          rdata   = desc_hi_q[client];
+          refused = !push_ok_i[client] || soft_reset_running;
+        end
+        RegComplPop: begin
+        end
+        RegIrqStatus: begin
+          rdata = 32'(irq_status_i[client]);
+        end
+        RegIrqEnable: begin
+          rdata = 32'(irq_enable_q[client]);
+        end
+        RegEngineCycles: begin
+          read_only = 1'b1;
+          rdata     = 32'(engine_cycles_i[client]);
+        end
+        RegFrames: begin
+          read_only = 1'b1;
+          rdata     = 32'(frames_i[client]);
+        end
+        RegRefused: begin
+          read_only = 1'b1;
+          rdata     = 32'(refused_q[client]);
+        end
+        RegVarRange:   rdata = params_q[client].var_range;
+        RegVarAzimuth: rdata = params_q[client].var_azimuth;
+        RegVarDoppler: rdata = params_q[client].var_doppler;
+        RegQ:          rdata = params_q[client].q;
+        RegGamma:      rdata = params_q[client].gamma;
+        RegP0Pos:      rdata = params_q[client].p0_pos;
+        RegP0Vel:      rdata = params_q[client].p0_vel;
+        RegP0Acc:      rdata = params_q[client].p0_acc;
+        RegRMin:       rdata = params_q[client].r_min;
+        RegRMax:       rdata = params_q[client].r_max;
+        RegMnk: begin
+          rdata = {20'b0, params_q[client].k, params_q[client].n, params_q[client].m};
+        end
+        default: begin
+          if (offset >= RegComplBase && offset < RegComplPop && offset[1:0] == 2'b00) begin
+            read_only = 1'b1;
+            if (compl_valid_i[client]) begin
+              rdata = compl_word(compl_head_i[client], 32'(offset - RegComplBase) >> 2);
+            end
+          end else begin
+            hit = 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  logic slverr;
+  logic write_ok;
+  logic push_refused;
+
+  assign slverr = !hit
+               || (write && read_only)
+               || (write && global_page && !privileged)
+               || (write && refused);
+
+  assign write_ok = access && write && !slverr;
+  assign push_refused = access && write && client_page && hit && (offset == RegDescHi) && refused;
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    // Answer nothing while in reset, then every access in its access phase
+    apb_rsp_o.pready  = rst_ni;
+    apb_rsp_o.pslverr = access && slverr;
+    apb_rsp_o.prdata  = (access && !write) ? rdata : '0;
+  end
+
+  // GLOBAL PAGE WRITES
+  logic global_write;
+
+  assign global_write = write_ok && global_page;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_enable_q <= 1'b0;
+      quantum_q       <= ResetQuantum;
+      for (int unsigned c = 0; c < Clients; c++) begin
+        weight_q[c] <= ResetWeight;
+        stage_q[c]  <= reset_partition(c);
+      end
+    end else if (global_write) begin
+      if (offset == RegEnable) begin
+        global_enable_q <= wdata[0];
+      end
+      if (offset == RegQuantum) begin
+        quantum_q <= wdata[15:0];
+      end
+      if (weight_hit) begin
+        weight_q[weight_client] <= wdata[3:0];
+      end
+      if (stage_hit) begin
+        case (part_word)
+          3'd0:    stage_q[part_client].first <= wdata[SlotWidth-1:0];
+          3'd1:    stage_q[part_client].last <= wdata[SlotWidth-1:0];
+          3'd2:    stage_q[part_client].base[31:0] <= wdata;
+          3'd3:    stage_q[part_client].base[63:32] <= wdata;
+          3'd4:    stage_q[part_client].limit[31:0] <= wdata;
+          default: stage_q[part_client].limit[63:32] <= wdata;
+        endcase
+      end
+    end
+  end
+
+  // A fault in the cycle of a clear leaves the bit set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= part_fault_i
+               | (fault_q & ~((global_write && offset == RegFault) ? wdata[Clients-1:0] : '0));
+    end
+  end
+
+  assign commit_valid_o  = global_write && (offset == RegCommit);
+  assign commit_client_o = ClientWidth'(wdata);
+
+  // CLIENT PAGE WRITES
+  logic [Clients-1:0] client_write;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clients; c++) begin
+      client_write[c] = write_ok && client_page && (client == index_t'(c));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < Clients; c++) begin
+        enable_q[c] <= 1'b0;
+        soft_reset_q[c] <= 1'b0;
+        desc_lo_q[c] <= '0;
+        desc_hi_q[c] <= '0;
+        irq_enable_q[c] <= 1'b0;
+        refused_q[c] <= '0;
+        params_q[c] <= '{
+          var_range: ResetVarRange,
+          var_azimuth: ResetVarAzimuth,
+          var_doppler: ResetVarDoppler,
+          q: ResetQ,
+          gamma: ResetGamma,
+          p0_pos: ResetP0Pos,
+          p0_vel: ResetP0Vel,
+          p0_acc: ResetP0Acc,
+          r_min: ResetRMin,
+          r_max: ResetRMax,
+          m: ResetM,
+          n: ResetN,
+          k: ResetK
+        };
+      end
+    end else begin
+      for (int unsigned c = 0; c < Clients; c++) begin
+        soft_reset_q[c] <= client_write[c] && (offset == RegCtrl) && wdata[CtrlSoftReset]
+                        && !soft_reset_busy_i[c] && !soft_reset_q[c];
+
+        // DESC_HI takes the written value even when the push is refused
+        if (access && write && client_page && client == index_t'(c) && offset == RegDescHi) begin
+          desc_hi_q[c] <= wdata;
+        end
+        if (push_refused && client == index_t'(c)) begin
+          refused_q[c] <= refused_q[c] + 1'b1;
+        end
+
+        if (client_write[c]) begin
+          case (offset)
+            RegCtrl:       enable_q[c] <= wdata[CtrlEnable];
+            RegDescLo:     desc_lo_q[c] <= wdata;
+            RegIrqEnable:  irq_enable_q[c] <= wdata[0];
+            RegVarRange:   params_q[c].var_range <= wdata;
+            RegVarAzimuth: params_q[c].var_azimuth <= wdata;
+            RegVarDoppler: params_q[c].var_doppler <= wdata;
+            RegQ:          params_q[c].q <= wdata;
+            RegGamma:      params_q[c].gamma <= wdata;
+            RegP0Pos:      params_q[c].p0_pos <= wdata;
+            RegP0Vel:      params_q[c].p0_vel <= wdata;
+            RegP0Acc:      params_q[c].p0_acc <= wdata;
+            RegRMin:       params_q[c].r_min <= wdata;
+            RegRMax:       params_q[c].r_max <= wdata;
+            RegMnk: begin
+              params_q[c].m <= wdata[3:0];
+              params_q[c].n <= wdata[7:4];
+              params_q[c].k <= wdata[11:8];
+            end
+            default:       ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // PUSH, POP AND INTERRUPT CLEAR
+  // A soft reset refuses pushes from the cycle of its pulse, before frame
+  // control reports busy.
+  always_comb begin
+    for (int unsigned c = 0; c < Clients; c++) begin
+      push_valid_o[c] = access && write && client_page && (client == index_t'(c))
+                     && (offset == RegDescHi) && !soft_reset_q[c] && !soft_reset_busy_i[c];
+      compl_pop_o[c] = client_write[c] && (offset == RegComplPop);
+      irq_clear_o[c] = client_write[c] && (offset == RegIrqStatus) && wdata[0];
+    end
+  end
+
+  assign push_entry_o.addr   = {wdata, desc_lo_q[client]};
+  assign push_entry_o.params = params_q[client];
+
+  // OUTPUTS
+  assign global_enable_o     = global_enable_q;
+  assign quantum_o           = quantum_q;
+  assign weight_o            = weight_q;
+  assign stage_o             = stage_q;
+  assign client_enable_o     = enable_q;
+  assign soft_reset_o        = soft_reset_q;
+  assign irq_enable_o        = irq_enable_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_ready :
+  assert property (apb_rsp_o.pready);
+  a_setup_before_access :
+  assert property (apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
+  a_access_stable :
+  assert property (apb_req_i.psel && !apb_req_i.penable |=> $stable(
+    {apb_req_i.paddr, apb_req_i.pwrite, apb_req_i.pwdata, apb_req_i.pprot}
+  ));
+  a_push_onehot :
+  assert property ($onehot0(push_valid_o));
+  a_commit_privileged :
+  assert property (commit_valid_o |-> privileged && commit_index_ok);
+  a_soft_reset_pulse :
+  assert property (soft_reset_o != '0 |=> (soft_reset_o & $past(soft_reset_o)) == '0);
+  a_weights_nonzero :
+  assert property (weight_q[0] != '0);
+  a_quantum_nonzero :
+  assert property (quantum_q != '0);
+`endif
+
+endmodule

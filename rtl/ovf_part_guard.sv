@@ -1,0 +1,261 @@
+// Partition registers of every client and the checks of every track and AXI access.
+module ovf_part_guard
+  import ovf_pkg::*;
+#(
+  parameter ovf_cfg_t Cfg = OvfDefaultCfg
+) (
+  input  logic                             clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                             rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  ovf_partition_t                   stage_i         [Cfg.Clients],
+  input  logic           [Cfg.Clients-1:0] client_busy_i,
+  input  logic                             commit_valid_i,
+  input  logic           [ClientWidth-1:0] commit_client_i,
+  output logic                             commit_ok_o,
+  output ovf_partition_t                   active_o        [Cfg.Clients],
+  output logic                             commit_clear_o,
+  output ovf_partition_t                   commit_old_o,
+  output ovf_partition_t                   commit_new_o,
+  input  logic                             trk_chk_valid_i,
+  input  logic           [ClientWidth-1:0] trk_chk_client_i,
+  input  logic           [  SlotWidth-1:0] trk_chk_slot_i,
+  output logic                             trk_chk_ok_o,
+  input  logic                             rd_chk_valid_i,
+  input  logic           [ClientWidth-1:0] rd_chk_client_i,
+  input  logic           [  AddrWidth-1:0] rd_chk_addr_i,
+  input  logic           [  AddrWidth-1:0] rd_chk_last_i,
+  output logic                             rd_chk_ok_o,
+  input  logic                             wr_chk_valid_i,
+  input  logic           [ClientWidth-1:0] wr_chk_client_i,
+  input  logic           [  AddrWidth-1:0] wr_chk_addr_i,
+  input  logic           [  AddrWidth-1:0] wr_chk_last_i,
+  output logic                             wr_chk_ok_o,
+  output logic           [Cfg.Clients-1:0] fault_o
+);
+
+  localparam int unsigned Clients = Cfg.Clients;
+  localparam int unsigned Tracks = Cfg.Tracks;
+  localparam int unsigned SlotsPerClient = Tracks / Clients;
+  localparam int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  ovf_partition_t               active_q                                              [Clients];
+  logic           [Clients-1:0] window_valid_q;  // a window was committed since reset
+  logic                         commit_clear_q;
+  ovf_partition_t               commit_old_q;
+  ovf_partition_t               commit_new_q;
+  logic           [Clients-1:0] fault_q;
+
+  // Out-of-range client indices are refused, so the index is only narrowed
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t narrow(logic [ClientWidth-1:0] client);
+    return index_t'(client);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic built(logic [ClientWidth-1:0] client);
+    return 32'(client) < Clients;
+  endfunction
+
+  function automatic logic in_bounds(logic [AddrWidth-1:0] addr);
+    if (Cfg.AxiAddrWidth >= AddrWidth) begin
+      return 1'b1;
+    end
+    return (addr >> Cfg.AxiAddrWidth) == '0;
+  endfunction
+
+  // COMMIT CHECK
+  ovf_partition_t               commit_stage;
+  index_t                       commit_index;
+  logic           [Clients-1:0] slot_overlap;
+  logic           [Clients-1:0] window_overlap;
+  logic                         commit_shape_ok;
+
+  assign commit_index = narrow(commit_client_i);
+  assign commit_stage = stage_i[commit_index];
+
+  assign commit_shape_ok = (commit_stage.first <= commit_stage.last)
+                        && (32'(commit_stage.last) < Tracks)
+                        && (commit_stage.base <= commit_stage.limit)
+                        && in_bounds(
+    commit_stage.limit
+  );
+
+  always_comb begin
+    for (int unsigned other = 0; other < Clients; other++) begin
+      slot_overlap[other] = (index_t'(other) != commit_index)
+                         && (commit_stage.first <= active_q[other].last)
+                         && (active_q[other].first <= commit_stage.last);
+      window_overlap[other] = (index_t'(other) != commit_index)
+                           && window_valid_q[other]
+                           && (commit_stage.base <= active_q[other].limit)
+                           && (active_q[other].base <= commit_stage.limit);
+    end
+  end
+
+  assign commit_ok_o = built(
+    commit_client_i
+  ) && !client_busy_i[commit_index] && commit_shape_ok && (slot_overlap == '0) &&
+    (window_overlap == '0);
+
+  // ACCESS CHECKS
+  logic [SlotWidth-1:0] trk_first;
+  logic [SlotWidth-1:0] trk_last;
+  logic [AddrWidth-1:0] rd_base;
+  logic [AddrWidth-1:0] rd_limit;
+  logic [AddrWidth-1:0] wr_base;
+  logic [AddrWidth-1:0] wr_limit;
+
+  assign trk_first = active_q[narrow(trk_chk_client_i)].first;
+  assign trk_last = active_q[narrow(trk_chk_client_i)].last;
+  assign rd_base = active_q[narrow(rd_chk_client_i)].base;
+  assign rd_limit = active_q[narrow(rd_chk_client_i)].limit;
+  assign wr_base = active_q[narrow(wr_chk_client_i)].base;
+  assign wr_limit = active_q[narrow(wr_chk_client_i)].limit;
+
+  assign trk_chk_ok_o = built(
+    trk_chk_client_i
+  ) && (trk_chk_slot_i >= trk_first) && (trk_chk_slot_i <= trk_last);
+
+  assign rd_chk_ok_o = built(
+    rd_chk_client_i
+  ) && window_valid_q[narrow(
+    rd_chk_client_i
+  )] && (rd_chk_addr_i <= rd_chk_last_i) && (rd_chk_addr_i >= rd_base) &&
+    (rd_chk_last_i <= rd_limit);
+
+  assign wr_chk_ok_o = built(
+    wr_chk_client_i
+  ) && window_valid_q[narrow(
+    wr_chk_client_i
+  )] && (wr_chk_addr_i <= wr_chk_last_i) && (wr_chk_addr_i >= wr_base) &&
+    (wr_chk_last_i <= wr_limit);
+
+  // PARTITION REGISTERS
+  // The reset window of base 0 and limit 0 grants nothing and takes no part
+  // in the overlap check until the client commits a window.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < Clients; c++) begin
+        active_q[c].first <= SlotWidth'(c * SlotsPerClient);
+        active_q[c].last  <= SlotWidth'((c + 1) * SlotsPerClient - 1);
+        active_q[c].base  <= '0;
+        active_q[c].limit <= '0;
+      end
+      window_valid_q <= '0;
+    end else if (commit_valid_i && commit_ok_o) begin
+      active_q[commit_index]       <= commit_stage;
+      window_valid_q[commit_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_clear_q <= 1'b0;
+      commit_old_q   <= '0;
+      commit_new_q   <= '0;
+    end else begin
+      commit_clear_q <= commit_valid_i && commit_ok_o;
+      if (commit_valid_i && commit_ok_o) begin
+        commit_old_q <= active_q[commit_index];
+        commit_new_q <= commit_stage;
+      end
+    end
+  end
+
+  assign active_o       = active_q;
+  assign commit_clear_o = commit_clear_q;
+  assign commit_old_o   = commit_old_q;
+  assign commit_new_o   = commit_new_q;
+
+  // FAULTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clients; c++) begin
+        fault_q[c] <= (trk_chk_valid_i && !trk_chk_ok_o && 32'(trk_chk_client_i) == c)
+                   || (rd_chk_valid_i && !rd_chk_ok_o && 32'(rd_chk_client_i) == c)
+                   || (wr_chk_valid_i && !wr_chk_ok_o && 32'(wr_chk_client_i) == c);
+      end
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_trk_granted_inside :
+  assert property (trk_chk_ok_o |-> built(
+    trk_chk_client_i
+  ) && trk_chk_slot_i >= active_q[narrow(
+    trk_chk_client_i
+  )].first && trk_chk_slot_i <= active_q[narrow(
+    trk_chk_client_i
+  )].last);
+  a_rd_granted_inside :
+  assert property (rd_chk_ok_o |-> built(
+    rd_chk_client_i
+  ) && rd_chk_addr_i >= active_q[narrow(
+    rd_chk_client_i
+  )].base && rd_chk_addr_i <= rd_chk_last_i && rd_chk_last_i <= active_q[narrow(
+    rd_chk_client_i
+  )].limit);
+  a_wr_granted_inside :
+  assert property (wr_chk_ok_o |-> built(
+    wr_chk_client_i
+  ) && wr_chk_addr_i >= active_q[narrow(
+    wr_chk_client_i
+  )].base && wr_chk_addr_i <= wr_chk_last_i && wr_chk_last_i <= active_q[narrow(
+    wr_chk_client_i
+  )].limit);
+  a_commit_idle_client :
+  assert property (commit_valid_i && commit_ok_o |-> !client_busy_i[commit_index]);
+  a_commit_clear :
+  assert property (commit_valid_i && commit_ok_o |=> commit_clear_o);
+
+  // $past is shared between generate iterations in Verilator 5.052, so the
+  // previous partitions are kept in explicit registers.
+  ovf_partition_t               active_past_q[Clients];
+  logic           [Clients-1:0] committed_q;
+
+  always_ff @(posedge clk_i) begin
+    active_past_q <= active_q;
+    for (int unsigned c = 0; c < Clients; c++) begin
+      committed_q[c] <= commit_valid_i && commit_ok_o && commit_index == index_t'(c);
+    end
+  end
+
+  for (genvar c = 0; c < Clients; c++) begin : g_client_check
+    ovf_partition_t active;
+    ovf_partition_t active_past;
+
+    assign active      = active_q[c];
+    assign active_past = active_past_q[c];
+
+    a_slots_shaped :
+    assert property (active_q[c].first <= active_q[c].last && 32'(active_q[c].last) < Tracks);
+    a_window_shaped :
+    assert property (window_valid_q[c] |-> active_q[c].base <= active_q[c].limit && in_bounds(
+      active_q[c].limit
+    ));
+    a_stable_unless_commit :
+    assert property (!committed_q[c] |-> active == active_past);
+
+    for (genvar other = c + 1; other < Clients; other++) begin : g_pair
+      a_slots_disjoint :
+      assert property (
+        active_q[c].last < active_q[other].first || active_q[other].last < active_q[c].first);
+      a_windows_disjoint :
+      assert property (window_valid_q[c] && window_valid_q[other] |->
+        active_q[c].limit < active_q[other].base || active_q[other].limit < active_q[c].base);
+    end
+  end
+`endif
+
+endmodule

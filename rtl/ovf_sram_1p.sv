@@ -1,0 +1,148 @@
+// Single-port RAM with a bit write mask and one cycle of read latency.
+module ovf_sram_1p #(
+  parameter int unsigned Depth    = 256,
+  parameter int unsigned Width    = 64,
+  parameter int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                clk_i,
+  input  logic                req_i,
+  input  logic                we_i,
+  input  logic [AddrBits-1:0] addr_i,
+  input  logic [   Width-1:0] wdata_i,
+  input  logic [   Width-1:0] wmask_i,  // per bit, 1 writes
+  output logic [   Width-1:0] rdata_o   // holds until the next read
+);
+
+`ifdef SYNTHESIS
+  // Arrays above this size go to macros, smaller ones stay in flops
+  localparam int unsigned FlopBits = 4096;
+  localparam bit UseMacro = (Depth * Width > FlopBits);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
+    // IHP SG13G2 MACRO TILES
+    localparam int unsigned MacroWidth = (Width <= 32) ? 32 : 64;
+    localparam int unsigned MacroDepth =
+        (MacroWidth == 64 && Depth <= 64)  ? 64 :
+        (Depth <= 256)                     ? 256 :
+        (Depth <= 512)                     ? 512 :
+        (Depth <= 1024 || MacroWidth < 64) ? 1024 : 2048;
+    localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
+    localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned PaddedWidth = WidthTiles * MacroWidth;
+    localparam int unsigned SelectBits = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+    localparam int unsigned WideAddrBits = MacroAddrBits + SelectBits;
+
+    logic [WideAddrBits-1:0] wide_addr;
+    logic [ PaddedWidth-1:0] wide_wdata;
+    logic [ PaddedWidth-1:0] wide_wmask;
+    logic [  SelectBits-1:0] select;
+    logic [  SelectBits-1:0] select_q;
+    logic [ PaddedWidth-1:0] tile_rdata [DepthTiles];
+
+    assign wide_addr  = WideAddrBits'(addr_i);
+    assign wide_wdata = PaddedWidth'(wdata_i);
+    assign wide_wmask = PaddedWidth'(wmask_i);
+    assign select     = wide_addr[WideAddrBits-1:MacroAddrBits];
+
+    // The output mux follows the tile of the last read
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        select_q <= select;
+      end
+    end
+
+    assign rdata_o = tile_rdata[select_q][Width-1:0];
+
+    for (genvar row = 0; row < DepthTiles; row++) begin : g_row
+      logic enable;
+
+      assign enable = req_i && (select == SelectBits'(row));
+
+      for (genvar column = 0; column < WidthTiles; column++) begin : g_column
+        logic [MacroAddrBits-1:0] addr;
+        logic [   MacroWidth-1:0] wdata;
+        logic [   MacroWidth-1:0] wmask;
+        logic [   MacroWidth-1:0] rdata;
+
+        assign addr = wide_addr[MacroAddrBits-1:0];
+        assign wdata = wide_wdata[column*MacroWidth+:MacroWidth];
+        assign wmask = wide_wmask[column*MacroWidth+:MacroWidth];
+        assign tile_rdata[row][column*MacroWidth+:MacroWidth] = rdata;
+
+        `define OVF_SRAM_1P_MACRO(NAME) \
+        NAME u_macro ( \
+          .A_CLK       (clk_i), \
+          .A_MEN       (enable), \
+          .A_WEN       (we_i), \
+          .A_REN       (!we_i), \
+          .A_ADDR      (addr), \
+          .A_DIN       (wdata), \
+          .A_DLY       (1'b1), \
+          .A_DOUT      (rdata), \
+          .A_BM        (wmask), \
+          .A_BIST_CLK  (1'b0), \
+          .A_BIST_EN   (1'b0), \
+          .A_BIST_MEN  (1'b0), \
+          .A_BIST_WEN  (1'b0), \
+          .A_BIST_REN  (1'b0), \
+          .A_BIST_ADDR ('0), \
+          .A_BIST_DIN  ('0), \
+          .A_BIST_BM   ('0) \
+        );
+
+        if (MacroWidth == 64 && MacroDepth == 64) begin : g_64x64
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist)
+        end else if (MacroWidth == 64 && MacroDepth == 256) begin : g_256x64
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist)
+        end else if (MacroWidth == 64 && MacroDepth == 512) begin : g_512x64
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_512x64_c2_bm_bist)
+        end else if (MacroWidth == 64 && MacroDepth == 1024) begin : g_1024x64
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist)
+        end else if (MacroWidth == 64) begin : g_2048x64
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_2048x64_c2_bm_bist)
+        end else if (MacroDepth == 256) begin : g_256x32
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
+        end else if (MacroDepth == 512) begin : g_512x32
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_512x32_c2_bm_bist)
+        end else begin : g_1024x32
+          `OVF_SRAM_1P_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist)
+        end
+
+        `undef OVF_SRAM_1P_MACRO
+      end
+    end
+`endif
+  end else begin : g_array
+    // BEHAVIOURAL ARRAY
+    // Holds no reset, so words never written read X in simulation.
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= (mem_q[addr_i] & ~wmask_i) | (wdata_i & wmask_i);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rdata_o <= mem_q[addr_i];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (Depth < (1 << AddrBits)) begin : g_addr_check
+    a_addr_range :
+    assert property (@(posedge clk_i) req_i |-> addr_i < AddrBits'(Depth));
+  end
+  a_req_known :
+  assert property (@(posedge clk_i) !$isunknown(req_i));
+`endif
+
+endmodule

@@ -1,0 +1,179 @@
+// Two-port RAM, one write port and one read port, with a bit write mask.
+module ovf_sram_2p #(
+  parameter int unsigned Depth    = 256,
+  parameter int unsigned Width    = 32,
+  parameter int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                clk_i,
+  input  logic                wr_en_i,
+  input  logic [AddrBits-1:0] wr_addr_i,
+  input  logic [   Width-1:0] wr_data_i,
+  input  logic [   Width-1:0] wr_mask_i,  // per bit, 1 writes
+  input  logic                rd_en_i,
+  input  logic [AddrBits-1:0] rd_addr_i,
+  output logic [   Width-1:0] rd_data_o   // holds until the next read
+);
+
+`ifdef SYNTHESIS
+  // Arrays above this size go to macros, smaller ones stay in flops
+  localparam int unsigned FlopBits = 4096;
+  localparam bit UseMacro = (Depth * Width > FlopBits);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
+    // IHP SG13G2 MACRO TILES
+    localparam int unsigned MacroWidth = (Width <= 16) ? 16 : 32;
+    localparam int unsigned MacroDepth = (Depth <= 256) ? 256 : (Depth <= 512) ? 512 : 1024;
+    localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
+    localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned PaddedWidth = WidthTiles * MacroWidth;
+    localparam int unsigned SelectBits = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+    localparam int unsigned WideAddrBits = MacroAddrBits + SelectBits;
+
+    logic [WideAddrBits-1:0] wide_wr_addr;
+    logic [WideAddrBits-1:0] wide_rd_addr;
+    logic [PaddedWidth-1:0] wide_wdata;
+    logic [PaddedWidth-1:0] wide_wmask;
+    logic [SelectBits-1:0] wr_select;
+    logic [SelectBits-1:0] rd_select;
+    logic [SelectBits-1:0] rd_select_q;
+    logic [PaddedWidth-1:0] tile_rdata[DepthTiles];
+
+    assign wide_wr_addr = WideAddrBits'(wr_addr_i);
+    assign wide_rd_addr = WideAddrBits'(rd_addr_i);
+    assign wide_wdata   = PaddedWidth'(wr_data_i);
+    assign wide_wmask   = PaddedWidth'(wr_mask_i);
+    assign wr_select    = wide_wr_addr[WideAddrBits-1:MacroAddrBits];
+    assign rd_select    = wide_rd_addr[WideAddrBits-1:MacroAddrBits];
+
+    // The output mux follows the tile of the last read
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_select_q <= rd_select;
+      end
+    end
+
+    assign rd_data_o = tile_rdata[rd_select_q][Width-1:0];
+
+    for (genvar row = 0; row < DepthTiles; row++) begin : g_row
+      logic wr_enable;
+      logic rd_enable;
+
+      assign wr_enable = wr_en_i && (wr_select == SelectBits'(row));
+      assign rd_enable = rd_en_i && (rd_select == SelectBits'(row));
+
+      for (genvar column = 0; column < WidthTiles; column++) begin : g_column
+        logic [MacroAddrBits-1:0] wr_addr;
+        logic [MacroAddrBits-1:0] rd_addr;
+        logic [   MacroWidth-1:0] wdata;
+        logic [   MacroWidth-1:0] wmask;
+        logic [   MacroWidth-1:0] rdata;
+        logic [   MacroWidth-1:0] unused_rdata;
+
+        assign wr_addr = wide_wr_addr[MacroAddrBits-1:0];
+        assign rd_addr = wide_rd_addr[MacroAddrBits-1:0];
+        assign wdata = wide_wdata[column*MacroWidth+:MacroWidth];
+        assign wmask = wide_wmask[column*MacroWidth+:MacroWidth];
+        assign tile_rdata[row][column*MacroWidth+:MacroWidth] = rdata;
+
+        // Port A writes and port B reads
+        `define OVF_SRAM_2P_MACRO(NAME) \
+        NAME u_macro ( \
+          .A_CLK       (clk_i), \
+          .A_MEN       (wr_enable), \
+          .A_WEN       (wr_enable), \
+          .A_REN       (1'b0), \
+          .A_ADDR      (wr_addr), \
+          .A_DIN       (wdata), \
+          .A_DLY       (1'b1), \
+          .A_DOUT      (unused_rdata), \
+          .A_BM        (wmask), \
+          .A_BIST_CLK  (1'b0), \
+          .A_BIST_EN   (1'b0), \
+          .A_BIST_MEN  (1'b0), \
+          .A_BIST_WEN  (1'b0), \
+          .A_BIST_REN  (1'b0), \
+          .A_BIST_ADDR ('0), \
+          .A_BIST_DIN  ('0), \
+          .A_BIST_BM   ('0), \
+          .B_CLK       (clk_i), \
+          .B_MEN       (rd_enable), \
+          .B_WEN       (1'b0), \
+          .B_REN       (rd_enable), \
+          .B_ADDR      (rd_addr), \
+          .B_DIN       ('0), \
+          .B_DLY       (1'b1), \
+          .B_DOUT      (rdata), \
+          .B_BM        ('0), \
+          .B_BIST_CLK  (1'b0), \
+          .B_BIST_EN   (1'b0), \
+          .B_BIST_MEN  (1'b0), \
+          .B_BIST_WEN  (1'b0), \
+          .B_BIST_REN  (1'b0), \
+          .B_BIST_ADDR ('0), \
+          .B_BIST_DIN  ('0), \
+          .B_BIST_BM   ('0) \
+        );
+
+        if (MacroWidth == 16 && MacroDepth == 256) begin : g_256x16
+          `OVF_SRAM_2P_MACRO(RM_IHPSG13_2P_256x16_c2_bm_bist)
+        end else if (MacroWidth == 16 && MacroDepth == 512) begin : g_512x16
+          `OVF_SRAM_2P_MACRO(RM_IHPSG13_2P_512x16_c2_bm_bist)
+        end else if (MacroWidth == 16) begin : g_1024x16
+          `OVF_SRAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist)
+        end else if (MacroDepth == 256) begin : g_256x32
+          `OVF_SRAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist)
+        end else if (MacroDepth == 512) begin : g_512x32
+          `OVF_SRAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist)
+        end else begin : g_1024x32
+          `OVF_SRAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
+        end
+
+        `undef OVF_SRAM_2P_MACRO
+      end
+    end
+`endif
+  end else begin : g_array
+    // BEHAVIOURAL ARRAY
+    // A read of the word written in the same cycle returns X, as the macro
+    // gives no defined value for it.
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+`ifndef SYNTHESIS
+        if (wr_en_i && wr_addr_i == rd_addr_i) begin
+          rd_data_o <= 'x;
+        end else begin
+          rd_data_o <= mem_q[rd_addr_i];
+        end
+`else
+        rd_data_o <= mem_q[rd_addr_i];
+`endif
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (Depth < (1 << AddrBits)) begin : g_addr_check
+    a_wr_addr_range :
+    assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < AddrBits'(Depth));
+    a_rd_addr_range :
+    assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < AddrBits'(Depth));
+  end
+  a_en_known :
+  assert property (@(posedge clk_i) !$isunknown({wr_en_i, rd_en_i}));
+`endif
+
+endmodule
