@@ -1,0 +1,152 @@
+# Descriptor pushes refused while disabled, in soft reset, with a full queue
+# and when no completion entry can be reserved. An empty frame (no detections,
+# no tracks, OUT_CAP 0) completes within the frame bound of the specification,
+# about 10,300 cycles with default weights and quantum, so each frame gets a
+# wait of 10,400 cycles after it reaches the head of its queue.
+seed 11
+axi_latency 0 4
+axi_stall 20
+
+# WINDOW 0x10000 TO 0x1FFFF FOR CLIENT 0
+apb_write 0x0108 0x10000
+apb_write 0x0110 0x1ffff
+apb_write 0x0018 0
+
+# EMPTY DESCRIPTORS, TAGS 0xA0 TO 0xA7
+mem 0x10000 0x000000a04f560001
+mem 0x10008 0x0000000000011000
+mem 0x10018 0x0000000000012000
+mem 0x10020 0x3f8000003dcccccd
+mem 0x10040 0x000000a14f560001
+mem 0x10048 0x0000000000011000
+mem 0x10058 0x0000000000012000
+mem 0x10060 0x3f8000003dcccccd
+mem 0x10080 0x000000a24f560001
+mem 0x10088 0x0000000000011000
+mem 0x10098 0x0000000000012000
+mem 0x100a0 0x3f8000003dcccccd
+mem 0x100c0 0x000000a34f560001
+mem 0x100c8 0x0000000000011000
+mem 0x100d8 0x0000000000012000
+mem 0x100e0 0x3f8000003dcccccd
+mem 0x10100 0x000000a44f560001
+mem 0x10108 0x0000000000011000
+mem 0x10118 0x0000000000012000
+mem 0x10120 0x3f8000003dcccccd
+mem 0x10140 0x000000a54f560001
+mem 0x10148 0x0000000000011000
+mem 0x10158 0x0000000000012000
+mem 0x10160 0x3f8000003dcccccd
+
+collect 0 0
+
+# DISABLED: REFUSED, COUNTED, DESC_HI STILL TAKES THE VALUE
+push 0 0x10000 1
+apb_read  0x103c 1
+apb_write 0x100c 0x00000005 1
+apb_read  0x100c 0x00000005
+apb_read  0x103c 2
+apb_write 0x100c 0 1
+apb_read  0x103c 3
+apb_read  0x1004 0x000
+apb_read  0x2038 0
+apb_read  0x203c 0
+
+# FULL QUEUE: GLOBAL ENABLE 0 HOLDS THE QUEUE
+apb_write 0x1000 1
+push 0 0x10000
+push 0 0x10040
+push 0 0x10080
+push 0 0x100c0
+apb_read  0x1004 0x040 0x1773
+push 0 0x10100 1
+apb_read  0x103c 4
+apb_read  0x1004 0x040 0x1773
+
+# disabling the client only refuses pushes, the queue still runs
+apb_write 0x1000 0
+push 0 0x10100 1
+apb_read  0x103c 5
+apb_write 0x000c 1
+wait 41600
+apb_read  0x1004 0x1400 0x1773
+apb_read  0x1038 4
+apb_read  0x1010 0xa0
+apb_read  0x1014 0x80000000
+apb_write 0x1028 1
+apb_read  0x1010 0xa1
+apb_write 0x1028 1
+apb_read  0x1010 0xa2
+apb_write 0x1028 1
+apb_read  0x1010 0xa3
+apb_write 0x1028 1
+apb_read  0x1004 0x1000 0x1773
+apb_write 0x102c 1
+apb_read  0x1004 0x0000 0x1773
+
+# NO COMPLETION ENTRY: TWO HELD PLUS TWO QUEUED
+apb_write 0x1000 1
+push 0 0x10000
+push 0 0x10040
+wait 20800
+apb_read  0x1004 0x1200 0x1773
+apb_write 0x000c 0
+push 0 0x10080
+push 0 0x100c0
+apb_read  0x1004 0x1220 0x1773
+push 0 0x10100 1
+apb_read  0x103c 6
+apb_read  0x1004 0x1220 0x1773
+
+# one pop frees one entry
+apb_write 0x1028 1
+apb_read  0x1004 0x1120 0x1773
+push 0 0x10100
+apb_read  0x1004 0x1130 0x1773
+push 0 0x10140 1
+apb_read  0x103c 7
+apb_write 0x000c 1
+wait 31200
+apb_read  0x1004 0x1400 0x1773
+apb_read  0x1010 0xa1
+apb_write 0x1028 1
+apb_read  0x1010 0xa2
+apb_write 0x1028 1
+apb_read  0x1010 0xa3
+apb_write 0x1028 1
+apb_read  0x1010 0xa4
+apb_read  0x1014 0x80000000
+apb_write 0x1028 1
+apb_read  0x1038 9
+
+# SOFT RESET: REFUSED WHILE IT RUNS
+# A 400-cycle memory latency keeps the descriptor read of 0xA5 outstanding,
+# so the soft reset has to wait for it.
+axi_latency 400 400
+axi_stall 0
+push 0 0x10140
+wait 30
+soft_reset 0
+apb_read  0x1004 0x002 0x002
+apb_read  0x1000 0x003
+push 0 0x10000 1
+apb_read  0x103c 8
+apb_write 0x1000 0x3
+apb_read  0x1004 0x002 0x002
+wait 1000
+apb_read  0x1004 0x1100 0x1773
+apb_read  0x1000 0x001
+apb_read  0x1014 0x80000001
+apb_read  0x1018 0
+apb_read  0x101c 0
+apb_read  0x1020 0
+apb_write 0x1028 1
+apb_write 0x102c 1
+axi_latency 0 0
+push 0 0x10000
+wait 10400
+apb_read  0x1010 0xa0
+apb_read  0x1014 0x80000000
+apb_read  0x1038 11
+apb_read  0x103c 8
+end
