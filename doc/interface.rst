@@ -143,7 +143,10 @@ with PSLVERR, and nothing changes, when any of these holds:
 
 An accepted commit clears the valid bit of every slot in the client's old and
 new slot ranges, so the client starts with no tracks and a slot taken over
-from another client carries nothing of its former owner.
+from another client carries nothing of its former owner. A commit leaves the
+client's ID counter as it is. The reset window (base 0, limit 0) grants no
+access and takes no part in the overlap check. A client's window takes part
+from its first accepted commit on.
 
 Client page
 ~~~~~~~~~~~
@@ -406,7 +409,9 @@ Track management
 
 Tracks are updated in slot order. For each valid track of the client:
 
-* A track that is not positive definite is deleted and counted in COMPL4.
+* A track that is not positive definite is deleted and counted in COMPL4,
+  also when its predicted range is below R_MIN (it is then counted only as
+  not positive definite).
 * A track whose predicted range is below R_MIN coasts, counts a miss and is
   counted in COMPL4.
 * Otherwise the track has a hit when it is associated and a miss when not.
@@ -415,7 +420,7 @@ The counters then advance: ``history = ((history << 1) | hit) & (2^N - 1)``,
 ``age = min(age + 1, 255)``, and ``misses`` is cleared by a hit and
 incremented by a miss. A tentative track becomes confirmed when its history
 holds at least M ones. A tentative track that is not confirmed is deleted when
-its age reaches N. A confirmed track is deleted when its misses reach K. A
+its age is N or more. A confirmed track is deleted when its misses reach K. A
 deleted track emits no record and its slot is free at once.
 
 Births follow in list order of the unmatched stored detections. A birth takes
@@ -424,7 +429,8 @@ the lowest free slot of the client's range. Its state is
 ey sin a``, its covariance is ``diag(P0_POS, P0_VEL, P0_ACC, P0_POS, P0_VEL,
 P0_ACC)``, its status is tentative with history 1, age 1 and no misses, and its
 ID is the client's next ID. Every client has a 32-bit ID counter that starts
-at 0. When no slot is free the birth is dropped and counted in COMPL3. A track
+at 0. When no slot is free the birth is dropped, counted in COMPL3, and takes
+no ID. A track
 is first predicted and updated in the frame after its birth.
 
 Records are emitted in this order: the surviving tracks in slot order, then
@@ -464,10 +470,15 @@ Soft reset                       any       all cleared             ABORTED for t
                                                                    queued descriptor
 ================================ ========= ======================= =====================
 
-The output area is checked only when OUT_CAP is not zero. A frame that ends
-with BUDGET or PART_FAULT issues no further reads or writes, and its
-completion is posted only after every read and write it had outstanding has
-returned. Read beats that arrive for an ended frame are discarded. Clearing a
+The checks of CHECK are made together. When a descriptor field and the
+parameter copy both fail, the status is DESC_ERROR. The detection list is
+checked against the window only when DET_COUNT is not zero, and the output
+area only when OUT_CAP is not zero. A negative zero counts as zero, not as a
+negative value. A frame that ends in FETCH or CHECK runs no step, so its
+COMPL5 reads zero. A frame that ends
+with BUDGET or PART_FAULT starts no further burst, except a read already
+offered to the bus, and its completion is posted only after every read and
+write it had outstanding has returned. Read beats that arrive for an ended frame are discarded. Clearing a
 client's tracks also clears its detection buffer and restarts its ID counter
 at 0. The descriptor that follows an error runs normally.
 
@@ -555,19 +566,44 @@ Concurrent requests
 Bounds
 ------
 
-Every accepted descriptor completes or reports an error. For a client ``c``
+Every accepted descriptor completes or reports an error. Take a client ``c``
 whose descriptor reaches the head of its queue, with AXI responses returning
-within ``L`` cycles of their request, the frame completes within
+within ``L`` cycles of their request. Its frame completes within
 
-``T = ceil((B + S) / (w_c * QUANTUM) + 1) * sum_k (w_k * QUANTUM + S) + 4 * L * (DET_COUNT / 8 + 4)``
+``T = (B / (w_c * QUANTUM) + 2) * sum_k (2 * w_k * QUANTUM + S + 12) + N * (S + 7) + 4 * L * (DET_COUNT / 8 + 4) + D``
 
-cycles, where ``B`` is the frame's charge (at most BUDGET plus one step),
-``S = 300`` is the longest step in cycles, and the sum runs over the built
-clients. A frame with BUDGET 0 has no such bound beyond its own charge.
+cycles. Here ``B`` is the frame's charge (at most BUDGET plus one step when
+BUDGET is set), ``w_c`` and ``w_k`` are weights, the sum runs over the other
+built clients, ``S = 300`` is the longest step in cycles, ``N`` is the number
+of steps of the frame and ``D`` is the time to write its records. A turn of
+another client is counted as ``2 * w_k * QUANTUM`` because a kept deficit can
+double it.
 
 Arithmetic
 ----------
 
-The FMA lanes compute ``a * b + c`` with one rounding to nearest even,
-subnormal inputs and outputs, and IEEE 754 exceptions. Every NaN result is the
-canonical quiet NaN 0x7FC00000.
+Every value the block computes is binary32. The FMA lanes compute
+``a * b + c`` with one rounding to nearest even, subnormal inputs and outputs,
+and IEEE 754 exceptions, and every NaN result is the canonical quiet NaN
+0x7FC00000. The rules for flags and zero signs are given in the FMA note
+(Fused multiply-add, sections Results and flags and NaN results).
+
+The measurement unit evaluates the square root, reciprocal, reciprocal square
+root, atan2, sine and cosine within these bounds over every finite operand
+(sine and cosine over [-4, 4], which covers [-pi, pi]):
+
+================================== ======
+Function                           Bound
+================================== ======
+square root, range                 1 ulp
+reciprocal                         1 ulp
+reciprocal square root, ``1/r``    2 ulp
+atan2                              2 ulp
+sine, cosine                       2 ulp
+================================== ======
+
+The radial velocity and its two position derivatives subtract nearly equal
+quantities. Their error is bounded by 2 ulp or by ``2^-25`` times the sum of
+the magnitudes of the terms, whichever is larger. Figures measured against
+these bounds are in the measurement unit note (Measurement unit, section
+Accuracy).

@@ -1,5 +1,5 @@
 Measurement unit
-----------------
+================
 
 The measurement unit serves the engine with one function call at a time and
 runs the residual pipeline for the gating unit beside it. A call is accepted

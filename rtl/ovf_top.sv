@@ -165,7 +165,7 @@ module ovf_top
   logic                       batch_last;
   logic                       batch_ack;
   logic                       dist_valid;
-  f32_t                       dist [NumLanes];
+  f32_t                       lane_dist [NumLanes];
   logic                       gate_done;
   ovf_gate_rsp_t              gate_rsp;
   ovf_det_t                   birth_det;
@@ -461,7 +461,7 @@ module ovf_top
     .batch_last_i   (batch_last),
     .batch_ack_o    (batch_ack),
     .dist_valid_o   (dist_valid),
-    .dist_o         (dist),
+    .dist_o         (lane_dist),
     .gate_done_i    (gate_done),
     .gate_rsp_i     (gate_rsp),
     .birth_det_i    (birth_det)
@@ -516,7 +516,7 @@ module ovf_top
     .batch_last_o       (batch_last),
     .batch_ack_i        (batch_ack),
     .dist_valid_i       (dist_valid),
-    .dist_i             (dist),
+    .dist_i             (lane_dist),
     .gate_done_o        (gate_done),
     .gate_rsp_o         (gate_rsp),
     .birth_det_o        (birth_det),
