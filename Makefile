@@ -1,0 +1,54 @@
+# Overfall-EKF build and test entry points.
+BUILD     ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+export BUILD PYTHON
+
+# Shipped builds
+BUILDS    := full min mixed
+TOP_full  := ovf_top
+TOP_min   := ovf_build_min
+TOP_mixed := ovf_build_mixed
+
+.PHONY: all lint lint-ucode elab test formal synth clean
+all: lint elab test
+
+# LINT
+lint: lint-ucode $(addprefix lint-,$(BUILDS))
+
+lint-ucode:
+	$(PYTHON) scripts/ucode_asm.py --check
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP_$*) rtl/ovf_lint.vlt -f rtl/ovf_$*.f
+	$(SLANG) -q --top $(TOP_$*) -f rtl/ovf_$*.f
+
+# ELABORATION: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	scripts/elab.sh $(TOP_$*) rtl/ovf_$*.f $(BUILD)/elab/$*.log
+
+# TESTS
+include dv/fma/fma.mk
+include dv/meas/meas.mk
+include dv/engine/engine.mk
+include dv/unit/unit.mk
+include dv/unit/frame.mk
+include dv/unit/gatetrack.mk
+include dv/tb/tb.mk
+include dv/tests/e2e.mk
+include formal/formal.mk
+include syn/syn.mk
+
+UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
+TOP_TESTS  := test-host test-e2e
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+
+formal: formal-sched
+
+clean:
+	rm -rf $(BUILD)

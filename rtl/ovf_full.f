@@ -1,0 +1,2 @@
+-f rtl/ovf_core.f
+rtl/ovf_top.sv
