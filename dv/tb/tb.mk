@@ -22,7 +22,7 @@ TB_DUT      ?=
 TB_RTL      := $(if $(TB_DUT),$(TB_RTL_DIR)/ovf_pkg.sv $(TB_DUT), \
 	$(if $(TB_RTL_LIST),-f $(TB_RTL_LIST),$(wildcard $(TB_RTL_PKGS))))
 TB_SRCS     := dv/tb/ovf_tb_apb.sv dv/tb/ovf_tb_axi_mem.sv dv/tb/ovf_tb_check.sv \
-	dv/tb/ovf_tb_top.sv
+	dv/tb/ovf_tb_top.sv dv/perf/ovf_step_probe.sv
 
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --top-module ovf_tb_top -y $(TB_RTL_DIR) -j $(TB_JOBS)

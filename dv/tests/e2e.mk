@@ -1,0 +1,45 @@
+# End-to-end scenarios against the reference model.
+
+E2E_BUILD ?= build/e2e
+E2E_JOBS  ?= 2
+E2E_BIN   := $(E2E_BUILD)/tb/obj/Vovf_tb_top
+E2E_ARGS  ?=
+
+.PHONY: test-model test-e2e e2e-tb
+
+test-model:
+	python3 dv/model/test_model.py
+	python3 dv/tests/run_e2e.py --build $(E2E_BUILD) --self-test
+
+e2e-tb:
+	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(E2E_BUILD) TB_JOBS=$(E2E_JOBS)
+
+test-e2e: test-model e2e-tb
+	python3 dv/tests/run_e2e.py --build $(E2E_BUILD) --bin $(E2E_BIN) --jobs $(E2E_JOBS) $(E2E_ARGS)
+
+# Multi-client, fault, reset and target runs. They share the e2e testbench
+# build unless MULTI_TB_BUILD names another folder.
+MULTI_BUILD    ?= build/multi
+MULTI_TB_BUILD ?= $(E2E_BUILD)
+MULTI_BIN      := $(MULTI_TB_BUILD)/tb/obj/Vovf_tb_top
+MULTI_ARGS     ?=
+
+.PHONY: multi-tb test-multi-self test-multi fairshare perf
+
+multi-tb:
+	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(MULTI_TB_BUILD) TB_JOBS=$(E2E_JOBS)
+
+test-multi-self:
+	python3 dv/tests/run_multi.py --build $(MULTI_BUILD) --self-test
+
+test-multi: multi-tb
+	python3 dv/tests/run_multi.py --group test-multi --build $(MULTI_BUILD) --bin $(MULTI_BIN) \
+	  --jobs $(E2E_JOBS) $(MULTI_ARGS)
+
+fairshare: multi-tb
+	python3 dv/tests/run_multi.py --group fairshare --build $(MULTI_BUILD) --bin $(MULTI_BIN) \
+	  --jobs $(E2E_JOBS) --max-cycles 6000000 $(MULTI_ARGS)
+
+perf: multi-tb
+	python3 dv/tests/run_multi.py --group perf --build $(MULTI_BUILD) --bin $(MULTI_BIN) \
+	  --jobs $(E2E_JOBS) $(MULTI_ARGS)
