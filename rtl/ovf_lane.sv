@@ -29,6 +29,7 @@ module ovf_lane
     output f32_t                bus_data_o,
     // Residual latch
     input  logic                res_write_i,
+    input  logic                res_take_i,
     input  f32_t [         2:0] res_y_i,
     // Writeback
     output logic                wb_valid_o,
@@ -49,6 +50,7 @@ module ovf_lane
 
   f32_t                regs_q     [        Regs];
   f32_t [         2:0] latch_q;
+  f32_t [         2:0] taken_q;
   logic [RegWidth-1:0] ra_eff;
   logic [RegWidth-1:0] wd_eff;
   f32_t                ra_data;
@@ -88,7 +90,7 @@ module ovf_lane
   assign ra_data    = read_port(ra_eff);
   assign rb_data    = read_port(rb_i);
   assign bus_data_o = read_port(bus_addr_i);
-  assign latch_data = (latch_word_i < 2'(LatchWords)) ? latch_q[latch_word_i] : F32PosZero;
+  assign latch_data = (latch_word_i < 2'(LatchWords)) ? taken_q[latch_word_i] : F32PosZero;
 
   function automatic f32_t pick(input logic [2:0] sel);
     unique case (sel)
@@ -155,6 +157,11 @@ module ovf_lane
     end
     if (res_write_i) begin
       latch_q <= res_y_i;
+    end
+    // The batch is copied at its acknowledge, so the gate unit can refill the
+    // latch while the lane still works on the batch.
+    if (res_take_i) begin
+      taken_q <= latch_q;
     end
   end
 

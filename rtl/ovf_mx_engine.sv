@@ -42,11 +42,11 @@ module ovf_mx_engine
     input  logic                                res_valid_i,
     input  ovf_residual_t                       res_i,
     input  logic                                batch_valid_i,
-    // The mask and last flag are for the gate unit's own bookkeeping
+    // Lanes outside the mask compute values nobody reads
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [     NumLanes-1:0] batch_mask_i,
-    input  logic                                batch_last_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                batch_last_i,
     output logic                                batch_ack_o,
     output logic                                dist_valid_o,
     output f32_t                                dist_o       [   NumLanes],
@@ -95,76 +95,78 @@ module ovf_mx_engine
   } ctx_word_e;
 
   // STEP STATE
-  logic                                  busy_q;
-  logic                                  start_q;
-  ovf_step_req_t                         step_q;
-  logic           [  StepCycleWidth-1:0] cycles_q;
-  logic                                  accept;
-  logic           [ClientIndexWidth-1:0] client;
-  logic                                  step_end;
+  logic                                   busy_q;
+  logic                                   start_q;
+  ovf_step_req_t                          step_q;
+  logic            [  StepCycleWidth-1:0] cycles_q;
+  logic                                   accept;
+  logic            [ClientIndexWidth-1:0] client;
+  logic                                   step_end;
 
   // SEQUENCER OUTPUTS
-  logic                                  issue;
-  logic                                  seq_trk_valid;
-  logic                                  seq_meas_valid;
-  logic           [        NumLanes-1:0] lanes;
-  logic           [        RegWidth-1:0] ra;
-  logic           [        RegWidth-1:0] rb;
-  logic                                  rel;
-  logic           [                 2:0] a_sel;
-  logic           [                 2:0] b_sel;
-  logic           [                 2:0] c_sel;
-  logic           [                 1:0] latch_word;
-  logic                                  negate_product;
-  logic                                  negate_addend;
-  logic           [        RegWidth-1:0] wd;
-  logic                                  alt_dest;
-  logic           [       LaneWidth-1:0] alt_lane;
-  logic                                  dist_issue;
-  logic           [                 2:0] bus_src;
-  logic           [                 8:0] bus_idx;
-  f32_t                                  imm;
-  logic                                  meas_capture;
-  logic           [                 1:0] meas_operand;
-  ovf_meas_func_e                        meas_func;
-  logic                                  const_write;
-  logic           [                 4:0] const_idx;
-  logic                                  buf_capture;
-  logic                                  buf_clear;
-  logic                                  buf_load;
-  logic           [                 1:0] buf_sel;
-  logic           [                 1:0] buf_word;
-  logic                                  trk_write;
-  logic           [        RowWidth-1:0] trk_row;
-  logic           [                 1:0] trk_buf;
-  logic           [                 3:0] trk_mask;
-  logic                                  fin;
-  logic                                  fin_hit;
-  logic                                  seq_idle;
+  logic                                   issue;
+  logic                                   seq_trk_valid;
+  logic                                   seq_meas_valid;
+  logic            [        NumLanes-1:0] lanes;
+  logic            [        RegWidth-1:0] ra;
+  logic            [        RegWidth-1:0] rb;
+  logic                                   rel;
+  logic            [                 2:0] a_sel;
+  logic            [                 2:0] b_sel;
+  logic            [                 2:0] c_sel;
+  logic            [                 1:0] latch_word;
+  logic                                   negate_product;
+  logic                                   negate_addend;
+  logic            [        RegWidth-1:0] wd;
+  logic                                   alt_dest;
+  logic            [       LaneWidth-1:0] alt_lane;
+  logic                                   dist_issue;
+  logic            [                 2:0] bus_src;
+  logic            [                 8:0] bus_idx;
+  f32_t                                   imm;
+  logic                                   meas_capture;
+  logic            [                 1:0] meas_operand;
+  logic                                   meas_forward;
+  f32_t                                   birth_word;
+  ovf_meas_func_e                         meas_func;
+  logic                                   const_write;
+  logic            [                 4:0] const_idx;
+  logic                                   buf_capture;
+  logic                                   buf_clear;
+  logic                                   buf_load;
+  logic            [                 1:0] buf_sel;
+  logic            [                 1:0] buf_word;
+  logic                                   trk_write;
+  logic            [        RowWidth-1:0] trk_row;
+  logic            [                 1:0] trk_buf;
+  logic            [                 3:0] trk_mask;
+  logic                                   fin;
+  logic                                   fin_hit;
+  logic                                   seq_idle;
 
   // DATAPATH STATE
-  f32_t                                  const_q        [         Clients] [ConstWords];
-  logic           [   TrackRowWidth-1:0] buf_q          [         RowBufs];
-  logic           [         RowBufs-1:0] buf_busy_q;
-  logic           [                 1:0] read_tag_q     [TrackReadLatency];
-  logic           [TrackReadLatency-1:0] read_valid_q;
-  f32_t           [    MeasOperands-1:0] operand_q;
-  logic                                  meas_busy_q;
-  ovf_meas_func_e                        meas_func_q;
-  logic                                  npd_q;
-  logic                                  below_q;
-  logic                                  gate_done_q;
-  ovf_gate_rsp_t                         gate_rsp_q;
-  logic                                  fin_busy_q;
-  logic                                  fin_deleted_q;
-  ovf_finish_req_t                       fin_req_d;
-  ovf_finish_req_t                       fin_req_q;
-  logic           [       DistDelay-1:0] dist_pipe_q;
-  f32_t                                  bus;
-  f32_t                                  lane_bus_data  [        NumLanes];
-  f32_t                                  ctx_word;
-  logic           [        NumLanes-1:0] wb_valid;
-  ovf_frame_ctx_t                        ctx;
+  f32_t                                   const_q        [         Clients] [ConstWords];
+  logic            [   TrackRowWidth-1:0] buf_q          [         RowBufs];
+  logic            [         RowBufs-1:0] buf_busy_q;
+  logic            [                 1:0] read_tag_q     [TrackReadLatency];
+  logic            [TrackReadLatency-1:0] read_valid_q;
+  f32_t            [    MeasOperands-1:0] operand_q;
+  logic                                   meas_busy_q;
+  ovf_meas_func_e                         meas_func_q;
+  logic                                   npd_q;
+  logic                                   below_q;
+  logic                                   gate_done_q;
+  ovf_gate_rsp_t                          gate_rsp_q;
+  logic                                   fin_busy_q;
+  logic                                   fin_deleted_q;
+  ovf_finish_req_t                        fin_req_d;
+  ovf_finish_req_t                        fin_req_q;
+  logic            [       DistDelay-1:0] dist_pipe_q;
+  f32_t                                   bus;
+  f32_t                                   lane_bus_data  [        NumLanes];
+  f32_t                                   ctx_word;
+  logic            [        NumLanes-1:0] wb_valid;
+  ovf_frame_ctx_t                         ctx;
 
   // Builds with fewer clients index their arrays with fewer bits
   assign client       = ClientIndexWidth'(step_q.client);
@@ -223,6 +225,7 @@ module ovf_mx_engine
       .kind_i          (accept ? step_req_i.kind : step_q.kind),
       .cond_hit_i      (step_q.matched && !step_q.npd && !step_q.below_rmin),
       .batch_valid_i   (batch_valid_i),
+      .batch_last_i    (batch_last_i),
       .gate_done_i     (gate_done_q),
       .meas_busy_i     (meas_busy_q),
       .fin_busy_i      (fin_busy_q),
@@ -252,6 +255,7 @@ module ovf_mx_engine
       .imm_o           (imm),
       .meas_capture_o  (meas_capture),
       .meas_operand_o  (meas_operand),
+      .meas_forward_o  (meas_forward),
       .meas_func_o     (meas_func),
       .const_write_o   (const_write),
       .const_idx_o     (const_idx),
@@ -299,18 +303,20 @@ module ovf_mx_engine
   end
 
   always_comb begin
+    unique case (bus_idx[1:0])
+      2'd0:    birth_word = birth_det_i.range;
+      2'd1:    birth_word = birth_det_i.azimuth;
+      default: birth_word = birth_det_i.doppler;
+    endcase
+  end
+
+  always_comb begin
     unique case (bus_src)
       BusLane:  bus = lane_bus_data[bus_idx[8:6]];
       BusConst: bus = const_q[client][bus_idx[4:0]];
       BusCtx:   bus = ctx_word;
       BusMeas:  bus = meas_result(bus_idx[3:0]);
-      BusBirth: begin
-        unique case (bus_idx[1:0])
-          2'd0:    bus = birth_det_i.range;
-          2'd1:    bus = birth_det_i.azimuth;
-          default: bus = birth_det_i.doppler;
-        endcase
-      end
+      BusBirth: bus = birth_word;
       BusImm:   bus = imm;
       BusBuf:   bus = buf_q[bus_idx[3:2]][32*bus_idx[1:0]+:32];
       default:  bus = F32PosZero;
@@ -344,6 +350,7 @@ module ovf_mx_engine
         .bus_read_i      (issue && bus_src == BusLane && bus_idx[8:6] == LaneWidth'(l)),
         .bus_data_o      (lane_bus_data[l]),
         .res_write_i     (res_valid_i && (res_i.all_lanes || res_i.lane == LaneWidth'(l))),
+        .res_take_i      (batch_ack_o),
         .res_y_i         (res_i.y),
         .wb_valid_o      (wb_valid[l]),
         .wb_data_o       (dist_o[l])
@@ -429,10 +436,17 @@ module ovf_mx_engine
     end
   end
 
-  assign meas_valid_o       = seq_meas_valid;
-  assign meas_req_o.func    = meas_func;
-  assign meas_req_o.client  = step_q.client;
-  assign meas_req_o.operand = operand_q;
+  assign meas_valid_o = seq_meas_valid;
+  // A call may capture a birth word in its own cycle. Only the birth source is
+  // forwarded, to keep the lane read paths away from the request.
+  always_comb begin
+    meas_req_o.func    = meas_func;
+    meas_req_o.client  = step_q.client;
+    meas_req_o.operand = operand_q;
+    if (meas_forward) begin
+      meas_req_o.operand[meas_operand] = birth_word;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,6 +562,28 @@ module ovf_mx_engine
   a_no_row0_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_valid_o && trk_write |-> trk_row != '0);
+
+  // The gate unit holds at most two acknowledged GATE batches, and every one
+  // of them receives its distances before the step ends.
+  logic [1:0] dist_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_owed_q <= '0;
+    end else if (batch_ack_o && step_q.kind == StepGate && !dist_valid_o) begin
+      dist_owed_q <= dist_owed_q + 2'd1;
+    end else if (dist_valid_o && !(batch_ack_o && step_q.kind == StepGate)) begin
+      dist_owed_q <= dist_owed_q - 2'd1;
+    end
+  end
+
+  a_dist_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dist_valid_o |-> dist_owed_q != '0);
+  a_two_batches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    batch_ack_o && step_q.kind == StepGate |-> dist_owed_q < 2'd2);
+  a_dist_before_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_end |-> dist_owed_q == '0);
   a_buf_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_capture |-> 32'(buf_word) < RowWords);
 `endif

@@ -324,7 +324,10 @@ package ovf_pkg;
     RecFlags     = 6'd50,  // bit 0 not positive definite, bit 1 below r_min
     RecCursor    = 6'd51,  // next buffer address of the window scan
     RecNearDet   = 6'd52,  // nearest passing detection (buffer address)
-    RecNearDist  = 6'd53
+    RecNearDist  = 6'd53,
+    RecM21       = 6'd56,  // off-diagonal terms of the inverse factor, read by GATE
+    RecM31       = 6'd57,
+    RecM32       = 6'd58
   } ovf_rec_word_e;
 
   typedef enum logic [1:0] {

@@ -14,6 +14,7 @@ module ovf_useq
     // Conditions
     input  logic                           cond_hit_i,        // UPDATE with a usable match
     input  logic                           batch_valid_i,
+    input  logic                           batch_last_i,
     input  logic                           gate_done_i,       // seen during this step
     input  logic                           meas_busy_i,       // call issued, result not back
     input  logic                           fin_busy_i,
@@ -47,6 +48,7 @@ module ovf_useq
     // Side operations
     output logic                           meas_capture_o,
     output logic           [          1:0] meas_operand_o,
+    output logic                           meas_forward_o,    // call takes its own capture
     output ovf_meas_func_e                 meas_func_o,
     output logic                           const_write_o,
     output logic           [          4:0] const_idx_o,
@@ -78,7 +80,9 @@ module ovf_useq
 
   typedef enum logic [1:0] {
     CondMiss   = 2'd0,  // UPDATE without a usable match
-    CondAlways = 2'd1
+    CondAlways = 2'd1,
+    CondLast   = 2'd2,  // wait for a batch only, jump when it is the last one
+    CondGate   = 2'd3   // end once the gate unit is done
   } cond_e;
 
   localparam logic [2:0] BusNone = 3'd0;
@@ -274,12 +278,20 @@ module ovf_useq
       CtlJump:     taken = 1'b1;
       CtlBranch:   taken = (ir_q.cond == CondAlways) || (ir_q.cond == CondMiss && !cond_hit_i);
       CtlWaitBatch: begin
-        wait_cond = !batch_valid_i && !gate_done_i;
-        taken     = !batch_valid_i;
+        if (ir_q.cond == CondLast) begin
+          wait_cond = !batch_valid_i;
+          taken     = batch_last_i;
+        end else begin
+          wait_cond = !batch_valid_i && !gate_done_i;
+          taken     = !batch_valid_i;
+        end
       end
       CtlWaitGate: wait_cond = !gate_done_i;
       CtlWaitMeas: wait_cond = meas_busy_i;
-      CtlEnd:      wait_cond = !pipe_empty || meas_busy_i || fin_busy_i || (|buf_busy_i);
+      CtlEnd: begin
+        wait_cond = !pipe_empty || meas_busy_i || fin_busy_i || (|buf_busy_i) ||
+                    (ir_q.cond == CondGate && !gate_done_i);
+      end
       default:     ;
     endcase
   end
@@ -351,6 +363,7 @@ module ovf_useq
   assign bus_idx_o        = ir_q.bus_idx;
   assign meas_capture_o   = issue_o && ir_q.meas_capture;
   assign meas_operand_o   = ir_q.meas_operand;
+  assign meas_forward_o   = ir_q.meas_capture && ir_q.meas_call;
   assign meas_func_o      = ir_q.meas_func;
   assign const_write_o    = issue_o && ir_q.const_write;
   assign const_idx_o      = ir_q.const_idx;
@@ -363,7 +376,8 @@ module ovf_useq
   assign trk_row_o        = ir_q.trk_row;
   assign trk_buf_o        = ir_q.trk_buf;
   assign trk_mask_o       = ir_q.trk_mask;
-  assign batch_ack_o      = issue_o && ir_q.batch_ack;
+  // A wait that ends on gate_done instead of a batch acknowledges nothing
+  assign batch_ack_o      = issue_o && ir_q.batch_ack && batch_valid_i;
   assign fin_o            = issue_o && ir_q.fin;
   assign fin_hit_o        = ir_q.fin_hit;
 

@@ -27,8 +27,9 @@ FIELDS = [
 ]
 WIDTH = sum(w for _, w in FIELDS)
 
-CTL = {"next": 0, "jmp": 1, "miss": 2, "wbatch": 3, "wgate": 4, "wmeas": 5, "end": 6}
-COND = {"miss": 0, "jmp": 1}
+CTL = {"next": 0, "jmp": 1, "miss": 2, "wbatch": 3, "wlast": 3, "wgate": 4, "wmeas": 5,
+       "end": 6, "gend": 6}
+COND = {"miss": 0, "jmp": 1, "wlast": 2, "gend": 3}
 SEL = {"bus": 2, "y0": 3, "y1": 3, "y2": 3, "one": 4, "zero": 5, "nzero": 6}
 LATCH = {"y0": 0, "y1": 1, "y2": 2}
 FUNCS = {"MODEL": 0, "RSQRT": 1, "RECIP": 2, "SQRT": 3, "SINCOS": 4}
@@ -71,6 +72,12 @@ def namespace():
     return ns
 
 
+def substitute(expr, ns):
+    """Text of {expr}: strings as they are, other values without spaces."""
+    value = eval(expr, ns)
+    return value if isinstance(value, str) else str(value).replace(" ", "")
+
+
 def expand(lines, ns):
     """Unroll .def/.for/.if and substitute {expr}; return (text, line number)."""
     out = []
@@ -111,8 +118,7 @@ def expand(lines, ns):
                 out.extend(expand(lines[pos + 1:stop], ns))
             pos = stop + 1
         else:
-            out.append((num, re.sub(r"\{([^}]*)\}",
-                                     lambda m: str(eval(m.group(1), ns)).replace(" ", ""), text)))
+            out.append((num, re.sub(r"\{([^}]*)\}", lambda m: substitute(m.group(1), ns), text)))
             pos += 1
     return out
 
@@ -209,6 +215,8 @@ def encode(tokens, ns, labels, imms):
         f["rb"] = regs[1]
     if f["trk"] and f["meas_call"]:
         raise AsmError("one handshake per instruction")
+    if f["meas_call"] and f["meas_capture"] and f["bus_src"] != BUS["birth"]:
+        raise AsmError("a call captures its own operand only from the birth detection")
     if f["trk"] == 2 and f["buf_capture"] and f["buf_sel"] == f["trk_buf"]:
         raise AsmError("write of a row buffer captured in the same instruction")
     for reg in regs + [f["wd"]]:

@@ -10,13 +10,20 @@ ENGINE_SIM := $(ENGINE_BUILD)/obj/Vtb_engine
 
 .PHONY: test-engine lint-engine
 
-# One run with a free track port for the cycle report, one with backpressure
+# Cycle figures come from the first run (calls at their latency limits), the
+# unit's own latencies and a gate that refills its latches at once. The last
+# run holds the track port off in 30% of the cycles.
+ENGINE_RUNS := limits:+stall=0 unit:+unit_latency fast:+fast_gate stall:+stall=30
+
 test-engine: $(ENGINE_SIM) $(ENGINE_CMD)
 	$(PYTHON) scripts/ucode_asm.py --check
-	$(ENGINE_SIM) +cmd=$(ENGINE_CMD) +stall=0 | tee $(ENGINE_BUILD)/sim.log
-	grep -q '^PASSED' $(ENGINE_BUILD)/sim.log
-	$(ENGINE_SIM) +cmd=$(ENGINE_CMD) +stall=30 | tee $(ENGINE_BUILD)/sim_stall.log
-	grep -q '^PASSED' $(ENGINE_BUILD)/sim_stall.log
+	@set -e; for run in $(ENGINE_RUNS); do \
+	  name=$${run%%:*}; \
+	  $(ENGINE_SIM) +cmd=$(ENGINE_CMD) $${run#*:} > $(ENGINE_BUILD)/sim_$$name.log || true; \
+	  echo "== $$name"; grep -E '^(calls|cycles|engine|ERROR|PASSED)|Fatal|Assert' \
+	    $(ENGINE_BUILD)/sim_$$name.log || true; \
+	  grep -q '^PASSED' $(ENGINE_BUILD)/sim_$$name.log; \
+	done
 
 $(ENGINE_CMD): dv/engine/engine_ref.py
 	mkdir -p $(ENGINE_BUILD)

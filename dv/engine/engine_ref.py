@@ -170,6 +170,10 @@ def predict_expect(bench, client, slot, frame, x, p, check=True):
     scratch.update({42: (l[1, 0], l[1, 1]), 43: (l[2, 0], l[2, 2]), 44: (l[2, 1], l[2, 2]),
                     45: (1 / l[0, 0], 1 / l[0, 0]), 46: (1 / l[1, 1], 1 / l[1, 1]),
                     47: (1 / l[2, 2], 1 / l[2, 2])})
+    minv = np.linalg.inv(l)
+    scratch.update({56: (minv[1, 0], abs(minv[1, 0]) + minv[1, 1]),
+                    57: (minv[2, 0], abs(minv[2, 0]) + minv[2, 2]),
+                    58: (minv[2, 1], abs(minv[2, 1]) + minv[2, 2])})
     w = math.sqrt(frame.gamma) * l[0, 0]
     scratch.update({48: (r - w, r), 49: (r + w, r)})
     for word, (value, scale) in scratch.items():
@@ -199,6 +203,9 @@ def write_scratch(bench, client, slot, meas, jac, fac):
         bench.word(client, slot, 36 + k, v)
     for k, v in enumerate(fac):
         bench.word(client, slot, 42 + k, v)
+    minv = np.linalg.inv(factor_matrix(fac))
+    for k, (i, j) in enumerate(((1, 0), (2, 0), (2, 1))):
+        bench.word(client, slot, 56 + k, minv[i, j])
 
 
 def factor_matrix(fac):
@@ -245,24 +252,27 @@ def main():
     bench.step("PREDICT", 0, 9)
     predict_expect(bench, 0, 9, frames[0], x, p)
 
-    # GATE, three batches and an empty step
+    # GATE, 21 candidates, an empty step, then 32 candidates and PICK
     x, p = random_track(rng)
     xp, pp, meas, jac, fac = predicted_track(frames[1], x, p)
     write_scratch(bench, 1, 10, meas, jac, fac)
     linv = np.linalg.inv(factor_matrix(fac))
-    for count, last in ((8, 0), (8, 0), (5, 1)):
-        mask = (1 << count) - 1
-        ys = [[f32(rng.normal(0, 0.7)), f32(rng.normal(0, 0.01)), f32(rng.normal(0, 0.3))]
-              for _ in range(count)]
-        bench.emit("batch", mask, last, *(f"{bits(v):08x}" for y in ys for v in y))
-        for lane, y in enumerate(ys):
-            d2 = float(np.sum((linv @ np.array(y)) ** 2))
-            bench.emit("chkdist", lane, f"{hex64(d2):016x}", f"{hex64(RTOL * (d2 + 1e-3)):016x}")
-            bench.checks += 1
-    bench.emit("grsp", 0, 0, 1, 0, 0)
-    bench.step("GATE", 1, 10, 0, 0)
-    bench.emit("grsp", 0, 0, 0, 1, 0)
-    bench.step("GATE", 1, 10)
+    for counts in ((8, 8, 5), (), (8, 8, 8, 8)):
+        for n, count in enumerate(counts):
+            mask = (1 << count) - 1
+            last = int(n == len(counts) - 1)
+            ys = [[f32(rng.normal(0, 0.7)), f32(rng.normal(0, 0.01)), f32(rng.normal(0, 0.3))]
+                  for _ in range(count)]
+            bench.emit("batch", mask, last, *(f"{bits(v):08x}" for y in ys for v in y))
+            for lane, y in enumerate(ys):
+                d2 = float(np.sum((linv @ np.array(y)) ** 2))
+                bench.emit("chkdist", lane, f"{hex64(d2):016x}", f"{hex64(RTOL * (d2 + 1e-3)):016x}")
+                bench.checks += 1
+        more, hit = int(len(counts) == 3), int(len(counts) != 0)
+        bench.emit("grsp", 0, 0, more, hit, 0)
+        bench.step("GATE", 1, 10)
+        bench.emit("chkgate", more, hit)
+        bench.checks += 1
     bench.emit("grsp", 0, 0, 0, 0, 1)
     bench.step("PICK", 1, 10)
     bench.emit("chkmatch", 1)

@@ -9,11 +9,18 @@ module tb_engine;
   localparam int unsigned Slots = 16;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned Kinds = 6;
-  localparam int unsigned RsqrtLatency = MaxRsqrtLatency;
-  localparam int unsigned SqrtLatency = MaxRsqrtLatency;
-  localparam int unsigned ModelLatency = MaxModelLatency;
-  localparam int unsigned SincosLatency = MaxSincosLatency;
-  localparam int unsigned FinishLatency = 4;  // request to fin_done
+  // Latencies of the measurement unit as built (its own documentation)
+  localparam int unsigned UnitModelLatency = 43;
+  localparam int unsigned UnitRsqrtLatency = 13;
+  localparam int unsigned UnitSqrtLatency = 15;
+  localparam int unsigned UnitSincosLatency = 23;
+  // Request to fin_done of the track manager's finish sequence with a free port
+  localparam int unsigned FinishBirthLatency = 22;
+  localparam int unsigned FinishUpdateLatency = 18;
+  // Gate unit pacing
+  localparam int unsigned GateMaxPending = 2;  // acknowledged batches without distances
+  localparam int unsigned GateLead = 8;  // step start to the first residual request
+  localparam int unsigned GateTail = 3;  // last distance to gate_done
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -99,10 +106,17 @@ module tb_engine;
   int unsigned checks = 0;
   int unsigned cycle = 0;
   int unsigned stall_percent = 0;
+  int unsigned model_latency = MaxModelLatency;
+  int unsigned rsqrt_latency = MaxRsqrtLatency;
+  int unsigned sqrt_latency = MaxRsqrtLatency;
+  int unsigned sincos_latency = MaxSincosLatency;
+  int unsigned res_delay = ResidualLatency;
+  int unsigned gate_lead = GateLead;
   logic [TrackRowWidth-1:0] mem[Slots][RowsPerSlot];
-  int unsigned cycles_sum[Kinds];
-  int unsigned cycles_max[Kinds];
-  int unsigned cycles_count[Kinds];
+  int unsigned cycles_sum[string];
+  int unsigned cycles_max[string];
+  int unsigned cycles_count[string];
+  int unsigned budget[string];
   ovf_step_rsp_t last_rsp;
   ovf_finish_req_t last_fin;
   int unsigned fin_count = 0;
@@ -205,25 +219,25 @@ module tb_engine;
         rsp.result[MeasOutJac4]    = real_to_f32((rvx - vr * px / r) / r);
         rsp.result[MeasOutJac5]    = real_to_f32((rvy - vr * py / r) / r);
         rsp.flag = r < r32(frame_ctx[req.client].params.r_min);
-        latency = ModelLatency;
+        latency = model_latency;
       end
       MeasRsqrt: begin
         rsp.flag = !(x > 0.0 && x < 1.0e39);
         rsp.result[0] = rsp.flag ? F32CanonicalNan : real_to_f32(1.0 / $sqrt(x));
-        latency = RsqrtLatency;
+        latency = rsqrt_latency;
       end
       MeasSqrt: begin
         rsp.result[0] = real_to_f32($sqrt(x));
-        latency = SqrtLatency;
+        latency = sqrt_latency;
       end
       MeasRecip: begin
         rsp.result[0] = real_to_f32(1.0 / x);
-        latency = RsqrtLatency;
+        latency = rsqrt_latency;
       end
       default: begin
         rsp.result[0] = real_to_f32($cos(x));
         rsp.result[1] = real_to_f32($sin(x));
-        latency = SincosLatency;
+        latency = sincos_latency;
       end
     endcase
     repeat (latency - 1) @(posedge clk);
@@ -286,7 +300,7 @@ module tb_engine;
       end else if (fin_valid) begin
         fin_active = 1'b1;
         fin_held   = fin_req;
-        fin_wait   = FinishLatency - 2;
+        fin_wait   = (fin_req.birth ? FinishBirthLatency : FinishUpdateLatency) - 2;
         last_fin   = fin_req;
         fin_count++;
       end
@@ -294,7 +308,29 @@ module tb_engine;
   end
 
   // GATE UNIT MODEL
+  // Batches are paced like the gate unit. After an acknowledge it requests one
+  // residual a cycle, the residuals reach the latches after the residual
+  // latency, and it holds at most two acknowledged batches without distances.
+  int unsigned gate_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dist_valid && step_cur.kind != StepGate) begin
+        fail("distance outside a GATE step");
+      end
+      if (dist_valid && gate_pending == 0) begin
+        fail("distance without an acknowledged batch");
+      end
+      if (batch_ack && step_cur.kind == StepGate) begin
+        gate_pending <= gate_pending + 1 - 32'(dist_valid);
+      end else if (dist_valid && gate_pending != 0) begin
+        gate_pending <= gate_pending - 1;
+      end
+    end
+  end
+
   task automatic offer_batch(input batch_t b, input logic all);
+    repeat (res_delay) @(posedge clk);
     for (int l = 0; l < NumLanes; l++) begin
       if (b.mask[l] && (!all || l == 0)) begin
         res_valid     <= 1'b1;
@@ -306,7 +342,10 @@ module tb_engine;
         @(posedge clk);
       end
     end
-    res_valid   <= 1'b0;
+    res_valid <= 1'b0;
+    while (gate_pending >= GateMaxPending) begin
+      @(posedge clk);
+    end
     batch_valid <= 1'b1;
     batch_mask  <= b.mask;
     batch_last  <= b.last;
@@ -324,9 +363,12 @@ module tb_engine;
   task automatic gate_step(input ovf_step_req_t step);
     int pending;
     batch_t b;
+    batch_t offers[$];
     unique case (step.kind)
       StepGate: begin
         pending = batches.size();
+        offers  = batches;
+        repeat (gate_lead) @(posedge clk);
         fork
           begin
             while (pending > 0) begin
@@ -344,18 +386,25 @@ module tb_engine;
             end
           end
           begin
-            for (int n = 0; n < batches.size(); n++) begin
-              offer_batch(batches[n], 1'b0);
+            foreach (offers[n]) begin
+              offer_batch(offers[n], 1'b0);
             end
           end
         join
+        repeat (GateTail) @(posedge clk);
+        if (gate_pending != 0) begin
+          fail("GATE step ends with batches waiting for distances");
+        end
         gate_done_pulse();
       end
       StepUpdate: begin
         if (step.matched) begin
           b = batches.pop_front();
+          if (b.mask != '1 || !b.last) begin
+            fail("an UPDATE batch covers every lane and is the last");
+          end
           offer_batch(b, 1'b1);
-          repeat (2) @(posedge clk);
+          @(posedge clk);
           gate_done_pulse();
         end
       end
@@ -389,7 +438,6 @@ module tb_engine;
     end
   end
 
-
   // CHECKS
   task automatic check_real(input string what, input real got, input real expected, input real tol);
     real diff;
@@ -408,17 +456,41 @@ module tb_engine;
   endfunction
 
   // STEPS
+  function automatic string step_label(input ovf_step_req_t req);
+    string names[Kinds] = '{"SETUP", "PREDICT", "GATE", "PICK", "UPDATE", "BIRTH"};
+    int candidates = 0;
+    if (req.kind == StepGate) begin
+      foreach (batches[n]) begin
+        candidates += $countones(batches[n].mask);
+      end
+      return $sformatf("GATE %0d cand", candidates);
+    end
+    if (req.kind == StepUpdate) begin
+      return req.matched ? "UPDATE hit" : "UPDATE miss";
+    end
+    return names[req.kind];
+  endfunction
+
   task automatic run_step(input ovf_step_req_t req);
+    string label;
+    int unsigned cycles;
+    label = step_label(req);
     step_req   <= req;
     step_valid <= 1'b1;
     do @(posedge clk); while (!step_ready);
     step_valid <= 1'b0;
     do @(posedge clk); while (!step_done);
     last_rsp = step_rsp;
-    cycles_sum[req.kind] += step_rsp.cycles;
-    cycles_count[req.kind]++;
-    if (step_rsp.cycles > cycles_max[req.kind]) begin
-      cycles_max[req.kind] = step_rsp.cycles;
+    cycles   = 32'(step_rsp.cycles);
+    if (!cycles_count.exists(label)) begin
+      cycles_sum[label]   = 0;
+      cycles_max[label]   = 0;
+      cycles_count[label] = 0;
+    end
+    cycles_sum[label] += cycles;
+    cycles_count[label]++;
+    if (cycles > cycles_max[label]) begin
+      cycles_max[label] = cycles;
     end
     repeat (2) @(posedge clk);
   endtask
@@ -513,6 +585,13 @@ module tb_engine;
                  ));
           end
         end
+        "chkgate": begin
+          code = $fscanf(fd, "%d %d", a, b);
+          checks++;
+          if (last_rsp.gate_more != a[0] || last_rsp.gate_hit != b[0]) begin
+            fail("GATE response");
+          end
+        end
         "chkmatch": begin
           code = $fscanf(fd, "%d", a);
           checks++;
@@ -581,34 +660,48 @@ module tb_engine;
   // MAIN
   initial begin
     string path;
-    string names[Kinds] = '{"SETUP", "PREDICT", "GATE", "PICK", "UPDATE", "BIRTH"};
-    step_valid = 1'b0;
-    step_req   = '0;
+    budget["SETUP"]        = 150;
+    budget["PREDICT"]      = 240;
+    budget["GATE 32 cand"] = 90;
+    budget["PICK"]         = 10;
+    budget["UPDATE hit"]   = 240;
+    budget["UPDATE miss"]  = 40;
+    budget["BIRTH"]        = 50;
+    step_valid             = 1'b0;
+    step_req               = '0;
     for (int c = 0; c < Clients; c++) begin
       frame_ctx[c] = '0;
-    end
-    for (int k = 0; k < Kinds; k++) begin
-      cycles_sum[k]   = 0;
-      cycles_max[k]   = 0;
-      cycles_count[k] = 0;
     end
     if (!$value$plusargs("cmd=%s", path)) begin
       $fatal(1, "no +cmd= file given");
     end
     void'($value$plusargs("stall=%d", stall_percent));
     trace = $test$plusargs("trace");
+    if ($test$plusargs("unit_latency")) begin
+      model_latency  = UnitModelLatency;
+      rsqrt_latency  = UnitRsqrtLatency;
+      sqrt_latency   = UnitSqrtLatency;
+      sincos_latency = UnitSincosLatency;
+    end
+    if ($test$plusargs("fast_gate")) begin
+      res_delay = 0;
+      gate_lead = 0;
+    end
     void'($urandom(1234));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     run_commands(path);
-    for (int k = 0; k < Kinds; k++) begin
-      if (cycles_count[k] != 0) begin
-        $display("cycles %-8s steps %3d mean %6.1f max %4d", names[k], cycles_count[k],
-                 real'(cycles_sum[k]) / cycles_count[k], cycles_max[k]);
-      end
+    $display("calls MODEL %0d RSQRT %0d SINCOS %0d, residual delay %0d, track stall %0d%%",
+             model_latency, rsqrt_latency, sincos_latency, res_delay, stall_percent);
+    foreach (cycles_count[label]) begin
+      $display("cycles %-13s steps %3d mean %6.1f max %4d budget %4s %s", label,
+               cycles_count[label], real'(cycles_sum[label]) / cycles_count[label],
+               cycles_max[label], budget.exists(label) ? $sformatf("%0d", budget[label]) : "-",
+               !budget.exists(label
+               ) ? "" : (cycles_max[label] <= budget[label] ? "met" : "MISSED"));
     end
-    $display("engine: %0d checks, %0d errors, track stall %0d%%", checks, errors, stall_percent);
+    $display("engine: %0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) begin
       $fatal(1, "FAILED");
     end

@@ -130,6 +130,15 @@ SETUP:
 .def CW 8
 .def CLO 9
 .def CHI 10
+.def RI11 11
+.def P21 12
+.def R21 13
+.def Q32 14
+.def E31 15
+.def F31 16
+.def M21R 17
+.def M31R 18
+.def M32R 19
 .def RECBUS lambda w: 'lane(6,%d)' % (M + w - 4) if w < 10 else 'lane(%d,%d)' % (cov_ij(w)[0], N + cov_ij(w)[1])
 .def RECTWR lambda w: 'twr=(%d,%d,15)' % (w // 4 - 1, (w // 4 - 1) % 2) if w % 4 == 0 and w > 4 else ''
 
@@ -232,6 +241,7 @@ PREDICT:
   fma=7 d=CL31 a={S+2} b=bus c=zero bus=meas(MR)
   fma=7 d=CL11 a={S+0} b=bus c=zero bus=meas(MR)
   cap=(3,1) bus=meas(MR)
+  mov=7 d=RI11 bus=meas(MR)
   fma=7 d={S+5} a={HJ+HROW[2][3][1]} b=bus c={S+5} bus=lane(4,{T+2})
   fma=7 d=CA22 a=CL21 b=CL21 c={S+3} np
   fma=7 d=CX12 a=CL31 b=bus c={S+4} np bus=lane(7,CL21)
@@ -241,76 +251,114 @@ PREDICT:
   mop=0 bus=lane(7,CA22) twr=(10,2,15)
   call=RSQRT
   fma=7 d=CA33P a=CL31 b=CL31 c={S+5} np
+  fma=7 d=P21 a=CL21 b=RI11 c=zero
   fma=7 d=CLO a=CW b=one c=RH np
   fma=7 d=CHI a=CW b=one c=RH
 .for w in range(9, 22)
   cap=({(w//4)%2},{w%4}) bus={RECBUS(w)} {RECTWR(w)}
 .end
 
-  # third pivot
+  # third pivot and the inverse factor for GATE
   fma=7 d=CL32 a=CX12 b=bus c=zero bus=meas(MR)
   cap=(3,2) bus=meas(MR)
-.for w in range(22, 25)
+  fma=7 d=M21R a=P21 b=bus c=nzero np bus=meas(MR)
+  fma=7 d=R21 a=CL21 b=bus c=zero bus=meas(MR)
+.for w in range(22, 24)
   cap=({(w//4)%2},{w%4}) bus={RECBUS(w)} {RECTWR(w)}
 .end
   fma=7 d=CA33 a=CL32 b=CL32 c=CA33P np
+  fma=7 d=Q32 a=CL32 b=bus c=zero bus=meas(MR)
   cap=(3,0) bus=lane(7,CL32)
-.for w in range(25, 28)
+  fma=7 d=E31 a=R21 b=bus c=CL31 na bus=lane(7,CL32)
+.for w in range(24, 26)
   cap=({(w//4)%2},{w%4}) bus={RECBUS(w)} {RECTWR(w)}
 .end
   mop=0 bus=lane(7,CA33)
   call=RSQRT
-.for w in range(28, 31)
+  fma=7 d=F31 a=E31 b=RI11 c=zero
+.for w in range(26, 31)
   cap=({(w//4)%2},{w%4}) bus={RECBUS(w)} {RECTWR(w)} {'clr=1' if w == 28 else ''}
 .end
   clr=0 twr=(7,1,15)
   cap=(0,0) bus=lane(7,CLO)
   cap=(0,1) bus=lane(7,CHI)
+  cap=(2,0) bus=lane(7,M21R)
+  fma=7 d=M31R a=F31 b=bus c=zero bus=meas(MR)
+  fma=7 d=M32R a=Q32 b=bus c=nzero np bus=meas(MR)
   cap=(3,3) bus=meas(MR)
   cap=(0,2) bus=ctx(FLAGS) twr=(11,3,15)
-  twr=(12,0,7) end
+  twr=(12,0,7)
+  cap=(2,1) bus=lane(7,M31R)
+  cap=(2,2) bus=lane(7,M32R)
+  twr=(14,2,7) end
 
 #############################################################################
-# Registers of the gating loop, factor terms are broadcast from row buffers
-.def L21 buf(0,2)
-.def L31 buf(0,3)
-.def L32 buf(1,0)
+# Registers of the gating loop. PREDICT stores the inverse factor M in row 14,
+# so a batch needs four dependent FMA levels. Two batches are in flight, one in
+# each register set.
 .def I11 buf(1,1)
 .def I22 buf(1,2)
 .def I33 buf(1,3)
-.def GU1 0
-.def GY1 1
-.def GY2 2
-.def GT2 3
-.def GT3 4
-.def GD 5
-.def GU2 6
-.def GT3B 7
-.def GU3 8
+.def M21 buf(2,0)
+.def M31 buf(2,1)
+.def M32 buf(2,2)
+.def GU1 lambda b: 6 * b + 0
+.def GT2 lambda b: 6 * b + 1
+.def GT3 lambda b: 6 * b + 2
+.def GD lambda b: 6 * b + 3
+.def GU2 lambda b: 6 * b + 4
+.def GU3 lambda b: 6 * b + 5
+.def GV3 lambda b: 12 + b
+# u = M y by dependency level, then d2 = |u|^2. Every latch word is read in
+# the first two levels, before the next batch is acknowledged.
+.def GL0 lambda b: ['fma=all d=%d a=y0 b=bus c=zero bus=I11' % GU1(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M21' % GT2(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M31' % GT3(b), 'fma=all d=%d a=y2 b=bus c=zero bus=I33' % GV3(b)]
+.def GL1 lambda b: ['fma=all d=%d a=y1 b=bus c=%d bus=I22' % (GU2(b), GT2(b)), 'fma=all d=%d a=y1 b=bus c=%d bus=M32' % (GT3(b), GT3(b)), 'fma=all d=%d a=%d b=%d c=zero' % (GD(b), GU1(b), GU1(b))]
+.def GL2 lambda b: ['fma=all d=%d a=%d b=one c=%d' % (GU3(b), GT3(b), GV3(b)), 'fma=all d=%d a=%d b=%d c=%d' % (GD(b), GU2(b), GU2(b), GD(b))]
+.def GL3 lambda b: ['fma=all d=%d a=%d b=%d c=%d dist' % (GD(b), GU3(b), GU3(b), GD(b))]
+# Second half of batch p beside the first half of batch n
+.def OVERLAP lambda n, p: GL0(n) + GL2(p) + GL1(n) + GL3(p)
+.def DRAIN lambda n: GL2(n) + GL3(n)
 
 GATE:
-  trd=(10,0)
   trd=(11,1)
-GATE_LOOP:
+  trd=(14,2)
+
+  # batches
   wbatch=GATE_END
-  fma=all d=GU1 a=y0 b=bus c=zero bus=I11
-  fma=all d=GY1 a=y1 b=one c=nzero
-  fma=all d=GY2 a=y2 b=one c=nzero ack
-  fma=all d=GT2 a=GU1 b=bus c=GY1 np bus=L21
-  fma=all d=GT3 a=GU1 b=bus c=GY2 np bus=L31
-  fma=all d=GD a=GU1 b=GU1 c=zero
-  fma=all d=GU2 a=GT2 b=bus c=zero bus=I22
-  fma=all d=GT3B a=GU2 b=bus c=GT3 np bus=L32
-  fma=all d=GD a=GU2 b=GU2 c=GD
-  fma=all d=GU3 a=GT3B b=bus c=zero bus=I33
-  fma=all d=GD a=GU3 b=GU3 c=GD dist jmp=GATE_LOOP
+  wlast=GATE_LAST_0 ack
+.for op in GL0(0) + GL1(0)
+  {op}
+.end
+GATE_LOOP:
+  wlast=GATE_LAST_1 ack
+.for op in OVERLAP(1, 0)
+  {op}
+.end
+  wlast=GATE_LAST_2 ack
+.for op in OVERLAP(0, 1)[:-1]
+  {op}
+.end
+  {OVERLAP(0, 1)[-1]} jmp=GATE_LOOP
+GATE_LAST_0:
+.for op in (GL0(0) + GL1(0) + DRAIN(0))[:-1]
+  {op}
+.end
+  {DRAIN(0)[-1]} jmp=GATE_END
+GATE_LAST_1:
+.for op in (OVERLAP(1, 0) + DRAIN(1))[:-1]
+  {op}
+.end
+  {DRAIN(1)[-1]} jmp=GATE_END
+GATE_LAST_2:
+.for op in OVERLAP(0, 1) + DRAIN(0)
+  {op}
+.end
 GATE_END:
-  end
+  gend
 
 #############################################################################
 PICK:
-  wgate
-  end
+  gend
 
 #############################################################################
 # Registers of lanes 0 to 5
@@ -369,10 +417,10 @@ UPDATE:
 .end
 
   # residual from the latches
-  wbatch=UPDATE_MISS
+  wbatch=UPDATE_MISS ack
   fma=ROWS d={UY+0} a=y0 b=one c=nzero
   fma=ROWS d={UY+1} a=y1 b=one c=nzero
-  fma=ROWS d={UY+2} a=y2 b=one c=nzero ack
+  fma=ROWS d={UY+2} a=y2 b=one c=nzero
 
   # P' H^T
 .for t in range(4)
@@ -457,8 +505,7 @@ UPDATE_MISS:
 .def BVY 9
 
 BIRTH:
-  mop=0 bus=birth(1)
-  call=SINCOS
+  mop=0 call=SINCOS bus=birth(1)
   mov=7 d=BR bus=birth(0)
   mov=7 d=BVR bus=birth(2)
   mov=7 d=BEX bus=const(CEX)
@@ -489,8 +536,6 @@ BIRTH:
   fma=7 d=BVX a=BV b=bus c=zero bus=meas(0)
   fma=7 d=BVY a=BV b=bus c=zero bus=meas(1)
   cap=(0,1) bus=lane(7,BVX)
-  twr=(1,0,15)
-  cap=(1,0) bus=lane(7,BVY)
-  twr=(2,1,15)
-  fin=0
+  cap=(1,0) bus=lane(7,BVY) twr=(1,0,15)
+  twr=(2,1,15) fin=0
   end
