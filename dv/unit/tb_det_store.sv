@@ -1,5 +1,7 @@
 // Unit test of the detection store: load checks, fences and read back.
-module tb_det_store;
+module tb_det_store #(
+  parameter bit Standalone = 1'b1
+);
   import ovf_pkg::*;
 
   localparam ovf_cfg_t Cfg = '{
@@ -36,6 +38,7 @@ module tb_det_store;
 
   int errors;
   int cycle;
+  bit done;
 
   ovf_det_store #(
     .Cfg (Cfg)
@@ -64,8 +67,8 @@ module tb_det_store;
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
-      $display("TEST FAILED watchdog at cycle %0d", cycle);
+    if (cycle > MaxCycles && !done) begin
+      $display("TEST FAILED tb_det_store watchdog at cycle %0d", cycle);
       $finish;
     end
   end
@@ -169,6 +172,7 @@ module tb_det_store;
   initial begin
     errors     = 0;
     cycle      = 0;
+    done       = 1'b0;
     rst_n      = 1'b0;
     clear      = 1'b0;
     r_min      = 32'h3f80_0000;   // 1.0
@@ -253,7 +257,8 @@ module tb_det_store;
     end else begin
       $display("TEST FAILED tb_det_store with %0d errors", errors);
     end
-    $finish;
+    done = 1'b1;
+    if (Standalone) $finish;
   end
 
 endmodule

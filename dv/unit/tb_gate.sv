@@ -165,7 +165,7 @@ module tb_gate #(
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
+    if (cycle > MaxCycles && !done) begin
       $display("TEST FAILED tb_gate watchdog at cycle %0d", cycle);
       $finish;
     end
@@ -715,10 +715,20 @@ module tb_gate #(
     load_list(1);
     check_birth_candidates(1, 1'b1);
 
+    // Live bits go with a clear before the association
+    predict(1);
+    check(slot_live[33] && slot_live[35] && slot_npd[42] && slot_below_rmin[43],
+          "flags of client 1 after PREDICT");
+    pulse_client_clear(1);
+    @(posedge clk);
+    check(slot_live[63:32] == '0 && slot_npd[63:32] == '0 && slot_below_rmin[63:32] == '0,
+          "flags of client 1 after a clear before the association");
+
     // A new association of client 1 alone gives the same pairs
     for (int s = 32; s < 64; s++) begin
       for (int r = 0; r < 4; r++) track_mem[s * RowsPerSlot + r] = '0;
     end
+    load_list(1);
     predict(1);
     associate(1, rounds[1]);
     check_pairs(1);

@@ -1,5 +1,7 @@
-// Unit test of the track manager: births, M-of-N, deletion, output records and capacity.
-module tb_track;
+// Unit test of the track manager: births, M-of-N, deletion, output records, clears and port priority.
+module tb_track #(
+  parameter bit Standalone = 1'b1
+);
   import ovf_pkg::*;
 
   localparam ovf_cfg_t Cfg = '{
@@ -20,6 +22,7 @@ module tb_track;
   logic rst_n;
   int   cycle;
   int   errors;
+  bit   done;
 
   task automatic check(input bit condition, input string what);
     if (!condition) begin
@@ -37,6 +40,14 @@ module tb_track;
   logic [Clients-1:0]       client_clear;
   logic                     eng_valid;
   ovf_trk_req_t             eng_req;
+  logic                     rows_valid;
+  ovf_trk_req_t             rows_req;
+  logic                     port_valid;
+  ovf_trk_req_t             port_req;
+
+  // Engine stand-ins: the row writer of the frames and the port traffic
+  assign eng_valid = rows_valid || port_valid;
+  assign eng_req   = port_valid ? port_req : rows_req;
   logic                     eng_ready;
   logic                     eng_rvalid;
   logic                     gate_valid;
@@ -128,7 +139,7 @@ module tb_track;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
+    if (cycle > MaxCycles && !done) begin
       $display("TEST FAILED tb_track watchdog at cycle %0d", cycle);
       $finish;
     end
@@ -144,13 +155,14 @@ module tb_track;
   int          burst_beat [Clients];
   bit          burst_open [Clients];
   int          resp_due [Clients][$];
+  bit          hold_data [Clients];
 
   always @(posedge clk) begin
     wr_resp_valid <= '0;
     wr_resp_error <= 1'b0;
     for (int c = 0; c < Clients; c++) begin
       wr_req_ready[c]  <= !burst_open[c] && ($urandom_range(3) != 0);
-      wr_beat_ready[c] <= burst_open[c] && ($urandom_range(3) != 0);
+      wr_beat_ready[c] <= burst_open[c] && !hold_data[c] && ($urandom_range(3) != 0);
       if (wr_req_valid[c] && wr_req_ready[c]) begin
         check(wr_req[c].beats == 5'd16, "record burst length");
         burst_addr[c] = longint'(wr_req[c].addr);
@@ -193,14 +205,14 @@ module tb_track;
 
   task automatic write_rows(input int client, input int slot, input int frame);
     for (int row = 1; row < OutputRows; row++) begin
-      eng_valid <= 1'b1;
-      eng_req   <= '{client: ClientWidth'(client), slot: SlotWidth'(slot), row: RowWidth'(row),
-                     write: 1'b1, word_mask: 4'hf,
-                     wdata: {state_word(slot, frame, 4*row+3), state_word(slot, frame, 4*row+2),
-                             state_word(slot, frame, 4*row+1), state_word(slot, frame, 4*row)}};
+      rows_valid <= 1'b1;
+      rows_req   <= '{client: ClientWidth'(client), slot: SlotWidth'(slot), row: RowWidth'(row),
+                      write: 1'b1, word_mask: 4'hf,
+                      wdata: {state_word(slot, frame, 4*row+3), state_word(slot, frame, 4*row+2),
+                              state_word(slot, frame, 4*row+1), state_word(slot, frame, 4*row)}};
       @(posedge clk);
     end
-    eng_valid <= 1'b0;
+    rows_valid <= 1'b0;
   endtask
 
   task automatic finish(input int client, input int slot, input bit birth, input bit hit,
@@ -215,6 +227,12 @@ module tb_track;
     rsp = fin_rsp;
     fin_valid <= 1'b0;
     @(posedge clk);
+  endtask
+
+  task automatic pulse_client_clear(input int client);
+    client_clear[client] <= 1'b1;
+    @(posedge clk);
+    client_clear[client] <= 1'b0;
   endtask
 
   task automatic pulse_out_start(input int client, input longint base, input int capacity);
@@ -349,23 +367,172 @@ module tb_track;
     end
   endtask
 
+  // TRACK PORT TRAFFIC
+  // Engine and gate stand-ins read and write the scratch rows of one slot
+  // while the finish phase works on its output rows. Every read is checked
+  // against a row model and its return cycle.
+  localparam int unsigned PortSlot = 32;
+
+  typedef struct {
+    int                       due;
+    logic [TrackRowWidth-1:0] data;
+  } expect_t;
+
+  logic [TrackRowWidth-1:0] port_rows [RowsPerSlot];
+  expect_t                  eng_expect[$];
+  expect_t                  gate_expect[$];
+  bit                       port_check;
+  int                       port_conflicts;
+  int                       gate_waits;
+  int                       gate_reads;
+  int                       gate_accepts;
+
+  function automatic ovf_trk_req_t random_access(input int client, input int slot);
+    ovf_trk_req_t req;
+    req.client    = ClientWidth'(client);
+    req.slot      = SlotWidth'(slot);
+    req.row       = RowWidth'($urandom_range(RowsPerSlot - 1, OutputRows));
+    req.write     = $urandom_range(1);
+    req.word_mask = 4'($urandom_range(15, 1));
+    req.wdata     = {$urandom, $urandom, $urandom, $urandom};
+    return req;
+  endfunction
+
+  function automatic void model_access(input ovf_trk_req_t req, inout expect_t queue[$]);
+    if (req.write) begin
+      for (int w = 0; w < RowWidth; w++) begin
+        if (req.word_mask[w]) port_rows[req.row][32*w+:32] = req.wdata[32*w+:32];
+      end
+    end else begin
+      queue.push_back('{due: cycle + TrackReadLatency, data: port_rows[req.row]});
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && port_check) begin
+      check(eng_ready, "engine port not ready");
+      check(gate_ready == !eng_valid, $sformatf("gate ready %0d with engine valid %0d", gate_ready,
+                                                eng_valid));
+      if (eng_valid) begin
+        check(chk_valid && chk_client == eng_req.client && chk_slot == eng_req.slot,
+              "guard check of the engine access");
+      end else if (gate_valid) begin
+        check(chk_valid && chk_client == gate_req.client && chk_slot == gate_req.slot,
+              "guard check of the gate access");
+      end
+      if (eng_valid && gate_valid) port_conflicts++;
+      if (eng_valid) model_access(eng_req, eng_expect);
+      if (gate_valid && gate_ready) begin
+        if (!gate_req.write) gate_reads++;
+        gate_accepts++;
+        model_access(gate_req, gate_expect);
+      end
+      if (gate_valid && !gate_ready) gate_waits++;
+    end
+    if (eng_rvalid) begin
+      if (eng_expect.size() == 0) begin
+        check(1'b0, "engine read data without a read");
+      end else begin
+        automatic expect_t e = eng_expect.pop_front();
+        check(e.due == cycle && rdata == e.data,
+              $sformatf("engine read due %0d at %0d, data %h, expected %h", e.due, cycle, rdata,
+                        e.data));
+      end
+    end
+    if (gate_rvalid) begin
+      if (gate_expect.size() == 0) begin
+        check(1'b0, "gate read data without a read");
+      end else begin
+        automatic expect_t e = gate_expect.pop_front();
+        check(e.due == cycle && rdata == e.data,
+              $sformatf("gate read due %0d at %0d, data %h, expected %h", e.due, cycle, rdata,
+                        e.data));
+      end
+    end
+  end
+
+  // Both stand-ins are driven from clocked blocks, so that they see the
+  // handshake exactly as the monitor does.
+  int eng_left;
+  int gate_left;
+
+  always @(posedge clk) begin
+    if (eng_left > 0) begin
+      // Long busy stretches alternate with sparse accesses
+      port_valid <= ((eng_left / 40) % 2 == 0) || ($urandom_range(99) < 30);
+      port_req   <= random_access(1, PortSlot);
+      eng_left--;
+      if (eng_left == 0) port_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gate_valid && gate_ready) gate_left--;
+    if (!gate_valid || gate_ready) begin
+      gate_valid <= (gate_left > 0) && ($urandom_range(2) != 0);
+      gate_req   <= random_access(1, PortSlot);
+    end
+  end
+
+  function automatic logic [31:0] status_of(int age, int misses, int history, bit [1:0] state);
+    return {8'(age), 8'(misses), 8'(history), 6'd0, state};
+  endfunction
+
+  task automatic check_record(input longint base, input int n, input int id, input logic [31:0] status,
+                              input logic [31:0] det, input logic [31:0] distance, input int slot,
+                              input int frame);
+    check(record_word(base, n, 0) == 32'(id) && record_word(base, n, 1) == status
+          && record_word(base, n, 2) == det && record_word(base, n, 3) == distance,
+          $sformatf("record %0d at %h: %h %h %h %h, expected id %0d status %h", n, base,
+                    record_word(base, n, 0), record_word(base, n, 1), record_word(base, n, 2),
+                    record_word(base, n, 3), id, status));
+    for (int w = 4; w < 32; w++) begin
+      check(record_word(base, n, w) == state_word(slot, frame, w),
+            $sformatf("record %0d at %h word %0d", n, base, w));
+    end
+  endtask
+
+  task automatic pulse_commit(input int client, input int old_first, input int old_last,
+                              input int new_first, input int new_last);
+    commit_old   <= '{first: SlotWidth'(old_first), last: SlotWidth'(old_last), base: '0, limit: '0};
+    commit_new   <= '{first: SlotWidth'(new_first), last: SlotWidth'(new_last), base: '0, limit: '0};
+    commit_clear <= 1'b1;
+    @(posedge clk);
+    commit_clear <= 1'b0;
+    partition[client] = '{first: SlotWidth'(new_first), last: SlotWidth'(new_last), base: '0,
+                          limit: '0};
+    @(posedge clk);
+  endtask
+
   initial begin
     ovf_finish_rsp_t rsp;
+    logic [31:0]     valid_low;
     errors        = 0;
+    done          = 1'b0;
+    port_check    = 1'b0;
+    port_conflicts = 0;
+    eng_left      = 0;
+    gate_left     = 0;
+    gate_waits    = 0;
+    gate_reads    = 0;
+    gate_accepts  = 0;
     cycle         = 0;
     rst_n         = 1'b0;
     commit_clear  = 1'b0;
     commit_old    = '0;
     commit_new    = '0;
     client_clear  = '0;
-    eng_valid     = 1'b0;
-    eng_req       = '0;
+    rows_valid    = 1'b0;
+    rows_req      = '0;
+    port_valid    = 1'b0;
+    port_req      = '0;
     gate_valid    = 1'b0;
     gate_req      = '0;
     fin_valid     = 1'b0;
     fin_req       = '0;
     out_start     = '0;
     foreach (burst_open[c]) burst_open[c] = 0;
+    foreach (hold_data[c]) hold_data[c] = 0;
     foreach (model[s]) model[s] = '{valid: 0, state: 0, history: 0, age: 0, misses: 0, id: 0};
     model_next_id = '{default: 0};
     param_m = 2;
@@ -403,23 +570,105 @@ module tb_track;
     check(record_word(64'h8_0000, 31, 0) == 32'd31, "ID of the last birth of client 1");
 
     // Client clear drops the tracks and restarts the IDs
-    client_clear <= 2'b10;
-    @(posedge clk);
-    client_clear <= '0;
+    valid_low = slot_valid[31:0];
+    pulse_client_clear(1);
     @(posedge clk);
     check(slot_valid[63:32] == '0 && free_valid[1] && free_slot[1] == SlotWidth'(32), "client clear");
+    check(slot_valid[31:0] == valid_low && valid_low != '0, "client 0 keeps its tracks");
     pulse_out_start(1, 64'h9_0000, 32);
     write_rows(1, 32, 0);
     finish(1, 32, 1'b1, 1'b0, 1'b0, 1'b0, 7, rsp);
     while (!out_idle[1]) @(posedge clk);
     check(record_word(64'h9_0000, 0, 0) == 32'd0, "ID restarts after a clear");
 
+    // ENGINE AND GATE ON THE TRACK PORT, FINISH PHASE BESIDE THEM
+    // The birth zeroed the scratch rows of the slot.
+    foreach (port_rows[r]) port_rows[r] = '0;
+    port_check <= 1'b1;
+    eng_left  = 600;
+    gate_left = 200;
+    fork
+      wait (eng_left == 0);
+      wait (gate_left == 0);
+      begin
+        repeat (20) @(posedge clk);
+        finish(1, PortSlot, 1'b0, 1'b1, 1'b0, 1'b0, 77, rsp);
+        check(!rsp.deleted && rsp.record, "update beside port traffic");
+      end
+    join
+    repeat (4) @(posedge clk);
+    port_check <= 1'b0;
+    check(eng_expect.size() == 0 && gate_expect.size() == 0, "reads without data");
+    check(port_conflicts > 50 && gate_waits > 50 && gate_reads > 50,
+          $sformatf("port traffic: %0d conflicts, %0d gate waits, %0d gate reads", port_conflicts,
+                    gate_waits, gate_reads));
+    $display("port traffic: %0d conflicts, %0d gate waits, %0d gate reads, %0d accepts", port_conflicts,
+             gate_waits, gate_reads, gate_accepts);
+    while (!out_idle[1]) @(posedge clk);
+    check_record(64'h9_0000, 1, 0, status_of(2, 0, 3, TrackConfirmed), 32'd77, 32'h4000_0000,
+                 PortSlot, 0);
+
+    // COMMIT CLEARS THE OLD AND THE NEW RANGE
+    write_rows(1, 33, 0);
+    finish(1, 33, 1'b1, 1'b0, 1'b0, 1'b0, 5, rsp);
+    write_rows(1, 50, 0);
+    finish(1, 50, 1'b1, 1'b0, 1'b0, 1'b0, 6, rsp);
+    while (!out_idle[1]) @(posedge clk);
+    valid_low = slot_valid[31:0];
+    check(valid_low != '0, "client 0 holds no track");
+    check(slot_valid[32] && slot_valid[33] && slot_valid[50], "valid bits before the commit");
+    pulse_commit(1, 32, 47, 48, 63);
+    check(slot_valid[63:32] == '0, $sformatf("valid bits %h after the commit", slot_valid[63:32]));
+    check(slot_valid[31:0] == valid_low, "valid bits of client 0 kept over the commit");
+    check(free_valid[1] && free_slot[1] == SlotWidth'(48), "free slot in the new range");
+
+    // CLIENT CLEAR WITH A RECORD ON THE BUS AND ONE QUEUED
+    pulse_out_start(1, 64'ha_0000, 32);
+    hold_data[1] = 1'b1;
+    write_rows(1, 48, 1);
+    finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 8, rsp);
+    write_rows(1, 49, 1);
+    finish(1, 49, 1'b1, 1'b0, 1'b0, 1'b0, 9, rsp);
+    while (!burst_open[1]) @(posedge clk);
+    repeat (5) @(posedge clk);
+    check(!out_room[1] && !out_idle[1], "two records buffered");
+    pulse_client_clear(1);
+    hold_data[1] = 1'b0;
+    while (!out_idle[1]) @(posedge clk);
+    check(out_room[1] && slot_valid[63:32] == '0, "client 1 after its clear");
+    check_record(64'ha_0000, 0, 3, status_of(1, 0, 1, TrackTentative), 32'd8, 32'd0, 48, 1);
+    check(!memory.exists(64'ha_0080), "queued record written after the clear");
+    check(slot_valid[31:0] == valid_low, "valid bits of client 0 kept over the clear");
+
+    // Both buffer entries work after the clear, IDs restart
+    pulse_out_start(1, 64'hb_0000, 32);
+    for (int b = 0; b < 3; b++) begin
+      write_rows(1, 48 + b, 2);
+      finish(1, 48 + b, 1'b1, 1'b0, 1'b0, 1'b0, 10 + b, rsp);
+    end
+    while (!out_idle[1]) @(posedge clk);
+    for (int b = 0; b < 3; b++) begin
+      check_record(64'hb_0000, b, b, status_of(1, 0, 1, TrackTentative), 32'(10 + b), 32'd0, 48 + b, 2);
+    end
+
+    // Client 0 keeps its ID count
+    pulse_out_start(0, 64'hc_0000, 32);
+    begin
+      automatic int slot = int'(free_slot[0]);
+      write_rows(0, slot, 3);
+      finish(0, slot, 1'b1, 1'b0, 1'b0, 1'b0, 4, rsp);
+      while (!out_idle[0]) @(posedge clk);
+      check_record(64'hc_0000, 0, model_next_id[0], status_of(1, 0, 1, TrackTentative), 32'd4, 32'd0,
+                   slot, 3);
+    end
+
     if (errors == 0) begin
       $display("TEST PASSED tb_track");
     end else begin
       $display("TEST FAILED tb_track with %0d errors", errors);
     end
-    $finish;
+    done = 1'b1;
+    if (Standalone) $finish;
   end
 
 endmodule
