@@ -32,6 +32,10 @@ elab-%:
 	scripts/elab.sh $(TOP_$*) rtl/ovf_$*.f $(BUILD)/elab/$*.log
 
 # TESTS
+# The top-level tests share one testbench build under $(BUILD)/tb
+E2E_BUILD := $(BUILD)
+MULTI_BUILD := $(BUILD)/multi
+
 include dv/fma/fma.mk
 include dv/meas/meas.mk
 include dv/engine/engine.mk
@@ -44,9 +48,13 @@ include formal/formal.mk
 include syn/syn.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e
+TOP_TESTS  := test-host test-e2e test-multi
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# The top-level tests start once both testbench builds exist, so that no two
+# of them build the same testbench at once.
+test:
+	$(MAKE) $(UNIT_TESTS) $(call tb_bin,default) $(call tb_bin,min)
+	$(MAKE) $(TOP_TESTS)
 
 formal: formal-sched
 

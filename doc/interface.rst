@@ -287,7 +287,9 @@ Completion entry
 ======== ====================================================================
 Word     Fields
 ======== ====================================================================
-COMPL0   TAG of the descriptor (0 when the descriptor could not be read)
+COMPL0   TAG of the descriptor, 0 when the descriptor was not read (an
+         address error, a read error, or an ABORTED frame whose descriptor had
+         not yet arrived)
 COMPL1   [3:0] status, [8] detection read error, [9] output write error,
          [10] output overflow, [31] entry valid
 COMPL2   [15:0] records of the frame (the full count, also past OUT_CAP),
@@ -538,7 +540,9 @@ A soft reset of client ``c`` (CTRL[1]) affects that client alone:
 6. STATUS[1] returns to 0, and pushes are accepted again.
 
 Configuration, parameter and partition registers keep their values. A write
-of CTRL[1] while a soft reset runs does nothing. Other clients run on
+of CTRL[1] while a soft reset runs does nothing, but the same write still sets
+CTRL[0]. A soft reset that finds no frame and no queued descriptor posts no
+completion and leaves IRQ_STATUS as it is. Other clients run on
 undisturbed.
 
 Concurrent requests

@@ -25,9 +25,11 @@ $(FRAME_BUILD)/tb_frame.log: $(FRAME_BUILD)/tb_frame/Vtb_frame
 	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status
 
 $(FRAME_BUILD)/tb_sched/Vtb_sched: $(SCHED_RTL) dv/unit/tb_sched.sv
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_sched -Mdir $(dir $@) $^
 
 $(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) dv/unit/tb_frame.sv
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_frame -Mdir $(dir $@) $^
 
 # Most package constants serve other units, so unit lint skips UNUSEDPARAM
