@@ -46,6 +46,7 @@ include dv/tb/tb.mk
 include dv/tests/e2e.mk
 include formal/formal.mk
 include syn/syn.mk
+include dv/perf/perf.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
 TOP_TESTS  := test-host test-e2e test-multi
