@@ -49,7 +49,7 @@ include syn/syn.mk
 include dv/perf/perf.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e test-multi
+TOP_TESTS  := test-host test-e2e test-multi test-review
 
 # The top-level tests start once both testbench builds exist, so that no two
 # of them build the same testbench at once.

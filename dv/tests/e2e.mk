@@ -43,3 +43,23 @@ fairshare: multi-tb
 perf: multi-tb
 	python3 dv/tests/run_multi.py --group perf --build $(MULTI_BUILD) --bin $(MULTI_BIN) \
 	  --jobs $(E2E_JOBS) $(MULTI_ARGS)
+
+# Directed cases of the second plan review. review-long holds the runs of
+# a minute or more and is left out of CI.
+REVIEW_BUILD    ?= build/review
+REVIEW_TB_BUILD ?= $(MULTI_TB_BUILD)
+REVIEW_BIN      := $(REVIEW_TB_BUILD)/tb/obj/Vovf_tb_top
+REVIEW_ARGS     ?=
+
+.PHONY: review-tb test-review review-long
+
+review-tb:
+	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(REVIEW_TB_BUILD) TB_JOBS=$(E2E_JOBS)
+
+test-review: review-tb
+	python3 dv/tests/run_multi.py --group review --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
+	  --jobs $(E2E_JOBS) $(REVIEW_ARGS)
+
+review-long: review-tb
+	python3 dv/tests/run_multi.py --group review-long --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
+	  --jobs $(E2E_JOBS) --max-cycles 6000000 $(REVIEW_ARGS)

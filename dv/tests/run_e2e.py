@@ -257,6 +257,46 @@ def check(expect_path, log_path):
     return problems, notes, stats
 
 
+# KNOWN FAILURES
+KNOWN_FAILURES = HERE / "known_failures.txt"
+
+
+def known_failures(path=KNOWN_FAILURES):
+    """Test name to reason, from the list of known failures."""
+    known = {}
+    if not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def verdict(name, problems, ran, known):
+    """Verdict word of a test and whether it fails the target. A listed
+    test that fails after it has run is XFAIL, and one that passes is
+    XPASS; neither fails the target. A listed test that could not run
+    still fails."""
+    if name not in known:
+        return ("FAIL", True) if problems else ("PASS", False)
+    if not problems:
+        return "XPASS", False
+    if not ran:
+        return "FAIL", True
+    return "XFAIL", False
+
+
+def verdict_line(word, name, known, text):
+    """The result line, preceded by the reason of an expected failure."""
+    if word == "XFAIL":
+        print(f"XFAIL {name}: {known[name]}")
+        print(f"  {text}")
+    else:
+        print(f"{word} {name}: {text}")
+
+
 def run_sim(binary, cmd, log, max_cycles):
     out = log.with_suffix(".out")
     with open(out, "w") as fh:
@@ -308,7 +348,8 @@ def main(argv):
     else:
         timing = {name: (0, 0.0) for name, _, _ in made}
 
-    failed = 0
+    failed = xfailed = 0
+    known = known_failures()
     for name, cmd, _ in made:
         log = out / f"{name}.log"
         rc, seconds = timing[name]
@@ -321,17 +362,20 @@ def main(argv):
             problems.insert(0, f"testbench exit code {rc} (see {log.with_suffix('.out')})")
         for text in notes:
             print(f"  note {name}: {text}")
-        verdict = "FAIL" if problems else "PASS"
-        failed += bool(problems)
-        print(f"{verdict} {name}: {stats['frames']} frames, {stats['records']} records, "
-              f"max position error {stats['pos_err'] * 1000:.3f} mm, "
-              f"max covariance error {stats['cov_err']:.2e}, {seconds:.1f} s")
+        word, fails = verdict(name, problems, log.exists(), known)
+        failed += fails
+        xfailed += word == "XFAIL"
+        verdict_line(word, name, known,
+                     f"{stats['frames']} frames, {stats['records']} records, "
+                     f"max position error {stats['pos_err'] * 1000:.3f} mm, "
+                     f"max covariance error {stats['cov_err']:.2e}, {seconds:.1f} s")
         for text in problems[:MAX_PROBLEMS]:
             print(f"  {text}")
         if len(problems) > MAX_PROBLEMS:
             print(f"  ... {len(problems) - MAX_PROBLEMS} more")
     label = "self-test" if args.self_test else "test-e2e"
-    print(f"{label}: {len(made) - failed} passed, {failed} failed")
+    print(f"{label}: {len(made) - failed - xfailed} passed, {failed} failed, "
+          f"{xfailed} known failures")
     return 1 if failed else 0
 
 

@@ -11,6 +11,9 @@ sys.path.insert(0, str(HERE.parent / "model"))
 import ovf_model as om  # noqa: E402
 import run_e2e as e2e  # noqa: E402
 import scenarios_multi as sm  # noqa: E402
+import scenarios_review as sr  # noqa: E402
+
+sm.GROUPS.update(sr.GROUPS)
 
 LATENCY_FACTOR = 4
 LATENCY_SLACK = 2000
@@ -409,9 +412,10 @@ def main(argv):
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             timing = dict(pool.map(job, made))
 
-    failed = 0
+    failed = xfailed = 0
     checks = len(made)
     results = {}
+    known = e2e.known_failures()
     for name, _, scene in made:
         log = out / f"{name}.log"
         rc, seconds = timing[name]
@@ -431,8 +435,15 @@ def main(argv):
         elif kind == "perf" and not args.self_test:
             found, extra = check_perf(result)
             result["problems"] += found
+        scene_check = getattr(scene, "extra_check", None)
+        if scene_check is not None and not args.self_test:
+            found, more = scene_check(result)
+            result["problems"] += found
+            extra += more
         results[name] = result
-        failed += report(name, result, seconds, extra, scene.notes)
+        fails, word = report(name, result, seconds, extra, scene.notes, known, log.exists())
+        failed += fails
+        xfailed += word == "XFAIL"
 
     for name, _, scene in made:
         meta = scene.meta
@@ -445,9 +456,11 @@ def main(argv):
         problems, lines, worst = check_pair(alone, results[name])
         if args.self_test:
             problems = [p for p in problems if "latency" not in p]
-        verdict = "FAIL" if problems else "PASS"
-        failed += bool(problems)
-        print(f"{verdict} {meta['pair']} isolation: worst latency {worst:.2f} of its bound")
+        word, fails = e2e.verdict(meta["pair"], problems, True, known)
+        failed += fails
+        xfailed += word == "XFAIL"
+        e2e.verdict_line(word, meta["pair"], known,
+                         f"isolation: worst latency {worst:.2f} of its bound")
         for text in lines:
             print(f"  {text}")
         for text in problems[:e2e.MAX_PROBLEMS]:
@@ -458,28 +471,30 @@ def main(argv):
         failed += not self_test_fairshare(out)
         failed += not self_test_mutations(out, names)
     label = "self-test" if args.self_test else args.group
-    print(f"{label}: {checks - failed} passed, {failed} failed")
+    print(f"{label}: {checks - failed - xfailed} passed, {failed} failed, "
+          f"{xfailed} known failures")
     return 1 if failed else 0
 
 
-def report(name, result, seconds, extra, gen_notes):
+def report(name, result, seconds, extra, gen_notes, known, ran):
     problems = result["problems"]
     stats = result["stats"] or dict(records=0, frames=0, aborted=0, lost=0, pos_err=0, cov_err=0)
     for text in gen_notes:
         print(f"  note {name}: {text}")
     for text in result["notes"]:
         print(f"  note {name}: {text}")
-    verdict = "FAIL" if problems else "PASS"
-    print(f"{verdict} {name}: {stats['frames']} frames, {stats['aborted']} aborted, "
-          f"{stats['lost']} lost to rst, {stats['records']} records, "
-          f"max position error {stats['pos_err'] * 1000:.3f} mm, {seconds:.1f} s")
+    word, fails = e2e.verdict(name, problems, ran, known)
+    e2e.verdict_line(word, name, known,
+                     f"{stats['frames']} frames, {stats['aborted']} aborted, "
+                     f"{stats['lost']} lost to rst, {stats['records']} records, "
+                     f"max position error {stats['pos_err'] * 1000:.3f} mm, {seconds:.1f} s")
     for text in extra:
         print(f"  {text}")
     for text in problems[:e2e.MAX_PROBLEMS]:
         print(f"  {text}")
     if len(problems) > e2e.MAX_PROBLEMS:
         print(f"  ... {len(problems) - e2e.MAX_PROBLEMS} more")
-    return bool(problems)
+    return fails, word
 
 
 if __name__ == "__main__":
