@@ -90,8 +90,9 @@ module ovf_frame_ctl
   localparam int unsigned DescWords = DescBytes / 4;
 
   // The gate unit updates its birth candidate within two cycles of a cursor
-  // or matched-bit change, so BIRTH decisions wait this long. Slot bits are
-  // registered once and need no wait.
+  // or matched-bit change, so BIRTH decisions wait this long. The cursor is
+  // reset when UPDATE starts and moved at each BIRTH grant, which hides the
+  // wait behind the steps. Slot bits are registered once and need no wait.
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleWidth = 2;
 
@@ -171,10 +172,11 @@ module ovf_frame_ctl
   logic            [   SettleWidth-1:0] settle_q;
   logic            [       SlotWidth:0] cursor_q;
   logic                                 again_q;
-  logic            [     SlotWidth-1:0] slot_q;
   ovf_step_req_t                        step_q;
   logic            [    RoundWidth-1:0] round_q;
   logic                                 round_match_q;
+  logic                                 gate_ran_q;  // a GATE step in this pass
+  logic                                 pick_left_q;  // a PICK step without a match
   logic            [ DetCountWidth-1:0] pairs_q;
   logic            [ DetCountWidth-1:0] births_q;
   logic                                 birth_end_q;
@@ -220,6 +222,9 @@ module ovf_frame_ctl
   ovf_status_e                          check_status;
   ovf_desc_t                            check_desc;
   logic                                 walk_start;
+  logic                                 walk_prefetch;
+  logic                                 walk_ready;
+  logic                                 walk_ready_q;
   logic            [        Tracks-1:0] walk_bits;
   logic                                 walk_valid;
   logic                                 walk_found;
@@ -439,8 +444,26 @@ module ovf_frame_ctl
     endcase
   end
 
-  assign walk_start = run_valid_q && seek_q == SeekSettle && settle_q == '0 && !again_q
-                   && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate};
+  // The walk for the next slot of a pass runs while the current step does,
+  // so a pass moves on one cycle after each step. The slot bits above the
+  // cursor stay as they are during a step of this client, because a step
+  // changes the bits of its own slot only.
+  assign walk_prefetch = seek_q == SeekRequest && step_grant_i
+                      && run_phase_q inside {RunSetup, RunPredict, RunGate, RunPick, RunUpdate};
+  assign walk_start = run_valid_q && (walk_prefetch
+                   || (seek_q == SeekSettle && settle_q == '0 && !again_q
+                       && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate}));
+  assign walk_ready = walk_valid || walk_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_ready_q <= 1'b0;
+    end else if (walk_start) begin
+      walk_ready_q <= 1'b0;
+    end else if (walk_valid) begin
+      walk_ready_q <= 1'b1;
+    end
+  end
 
   assign birth_done = seek_q == SeekDecide && run_phase_q == RunBirth
                    && !end_now && (birth_end_q || !birth_next_valid_i || !free_valid_i);
@@ -455,10 +478,11 @@ module ovf_frame_ctl
       settle_q       <= '0;
       cursor_q       <= '0;
       again_q        <= 1'b0;
-      slot_q         <= '0;
       step_q         <= '0;
       round_q        <= '0;
       round_match_q  <= 1'b0;
+      gate_ran_q     <= 1'b0;
+      pick_left_q    <= 1'b0;
       pairs_q        <= '0;
       births_q       <= '0;
       birth_end_q    <= 1'b0;
@@ -470,10 +494,18 @@ module ovf_frame_ctl
       if (seek_q == SeekRequest && step_grant_i) begin
         seek_q <= SeekRun;
       end
+      if (seek_q == SeekRun && settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
       if (step_end) begin
         charge_q <= (charge_q > ~32'(step_rsp_i.cycles)) ? '1 : charge_q + 32'(step_rsp_i.cycles);
-        seek_q   <= SeekSettle;
-        settle_q <= (run_phase_q == RunBirth) ? SettleWidth'(SettleCycles - 1) : '0;
+        if (run_phase_q == RunBirth) begin
+          seek_q <= (settle_q == '0) ? SeekDecide : SeekSettle;
+        end else if ((run_phase_q == RunGate && step_rsp_i.gate_more) || walk_ready) begin
+          seek_q <= SeekDecide;
+        end else begin
+          seek_q <= SeekWalk;
+        end
       end
       if (seek_q == SeekSettle) begin
         if (settle_q != '0) begin
@@ -484,7 +516,7 @@ module ovf_frame_ctl
           seek_q <= SeekWalk;
         end
       end
-      if (seek_q == SeekWalk && walk_valid) begin
+      if (seek_q == SeekWalk && walk_ready) begin
         seek_q <= SeekDecide;
       end
 
@@ -500,7 +532,10 @@ module ovf_frame_ctl
             births_q      <= '0;
             birth_end_q   <= 1'b0;
             round_match_q <= 1'b0;
+            gate_ran_q    <= 1'b0;
+            pick_left_q   <= 1'b0;
             again_q       <= 1'b0;
+            cursor_q      <= '0;
           end
         end
 
@@ -518,7 +553,6 @@ module ovf_frame_ctl
           end
           if (step_end) begin
             run_phase_q <= RunPredict;
-            cursor_q    <= '0;
           end
         end
 
@@ -532,7 +566,7 @@ module ovf_frame_ctl
               step_q.first <= 1'b0;
               seek_q       <= SeekRequest;
             end else if (walk_found) begin
-              slot_q        <= walk_slot;
+              cursor_q      <= (SlotWidth + 1)'(walk_slot) + 1'b1;
               step_q        <= '0;
               step_q.client <= Client;
               step_q.slot   <= walk_slot;
@@ -555,18 +589,29 @@ module ovf_frame_ctl
                 seek_q <= SeekRequest;
               end
             end else begin
-              // End of the pass
-              seek_q   <= SeekSettle;
-              settle_q <= SettleWidth'(SettleCycles - 1);
-              cursor_q <= '0;
+              // End of the pass. A round whose GATE pass is empty, or
+              // whose PICK steps all matched, leaves no live track, so the
+              // empty passes that would follow are skipped.
+              seek_q      <= SeekSettle;
+              settle_q    <= '0;
+              cursor_q    <= '0;
+              gate_ran_q  <= 1'b0;
+              pick_left_q <= 1'b0;
               unique case (run_phase_q)
                 RunPredict: begin
                   run_phase_q <= RunLoadWait;
                   seek_q      <= SeekDecide;
                 end
-                RunGate: run_phase_q <= RunPick;
+                RunGate: begin
+                  if (gate_ran_q) begin
+                    run_phase_q <= RunPick;
+                  end else begin
+                    run_phase_q <= RunOutWait;
+                    seek_q      <= SeekDecide;
+                  end
+                end
                 RunPick: begin
-                  if (round_match_q) begin
+                  if (round_match_q && pick_left_q) begin
                     run_phase_q   <= RunGate;
                     round_q       <= round_q + 1'b1;
                     round_match_q <= 1'b0;
@@ -576,18 +621,23 @@ module ovf_frame_ctl
                   end
                 end
                 default: begin
-                  run_phase_q    <= RunBirth;
-                  birth_cursor_q <= '0;
+                  run_phase_q <= RunBirth;
+                  seek_q      <= SeekDecide;
                 end
               endcase
             end
           end
           if (step_end) begin
-            again_q  <= run_phase_q == RunGate && step_rsp_i.gate_more;
-            cursor_q <= (SlotWidth + 1)'(slot_q) + 1'b1;
+            again_q <= run_phase_q == RunGate && step_rsp_i.gate_more;
+            if (run_phase_q == RunGate) begin
+              gate_ran_q <= 1'b1;
+            end
             if (run_phase_q == RunPick && step_rsp_i.matched) begin
               round_match_q <= 1'b1;
               pairs_q       <= pairs_q + 1'b1;
+            end
+            if (run_phase_q == RunPick && !step_rsp_i.matched) begin
+              pick_left_q <= 1'b1;
             end
           end
         end
@@ -601,7 +651,7 @@ module ovf_frame_ctl
             round_q       <= round_q + 1'b1;
             round_match_q <= 1'b0;
             seek_q        <= SeekSettle;
-            settle_q      <= SettleWidth'(SettleCycles - 1);
+            settle_q      <= '0;
           end
         end
 
@@ -611,9 +661,10 @@ module ovf_frame_ctl
             run_phase_q <= RunEnd;
             end_state_q <= EndStop;
           end else if (!drain_valid_q) begin
-            run_phase_q <= RunUpdate;
-            seek_q      <= SeekSettle;
-            settle_q    <= SettleWidth'(SettleCycles - 1);
+            run_phase_q    <= RunUpdate;
+            seek_q         <= SeekSettle;
+            settle_q       <= '0;
+            birth_cursor_q <= '0;
           end
         end
 
@@ -634,9 +685,14 @@ module ovf_frame_ctl
               seek_q        <= SeekRequest;
             end
           end
-          if (step_end) begin
-            births_q       <= births_q + 1'b1;
+          // The cursor moves on at the grant, so the next candidate has
+          // settled by the end of the step.
+          if (seek_q == SeekRequest && step_grant_i) begin
             birth_cursor_q <= step_q.det + 1'b1;
+            settle_q       <= SettleWidth'(SettleCycles - 1);
+          end
+          if (step_end) begin
+            births_q <= births_q + 1'b1;
             if ((DetCountWidth)'(step_q.det) + 1'b1 >= det_stored_i) begin
               birth_end_q <= 1'b1;
             end
@@ -978,6 +1034,13 @@ module ovf_frame_ctl
   update_after_drain_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_start_o |-> !drain_valid_q)
   else $error("output counters restarted while a frame drains");
+
+  prefetch_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_valid_q && seek_q == SeekDecide && !again_q && walk_found
+                   && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate}
+                   |-> walk_bits[walk_index])
+  else $error("slot found by the walk is no longer marked");
 
   own_client_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_o |-> step_req_o.client == Client)

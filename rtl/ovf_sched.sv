@@ -30,8 +30,9 @@ module ovf_sched
   localparam int unsigned GainWidth = 20;
   localparam int unsigned DeficitWidth = GainWidth + 2;
 
-  // A frame control needs a few cycles after a step to present the next one,
-  // so the turn is kept for this many idle cycles before it passes on.
+  // A frame control presents the next step of a pass one cycle after the
+  // last one ends, but needs up to six cycles at a pass change, so the turn
+  // is kept for this many idle cycles before it passes on.
   localparam int unsigned TurnGapCycles = 8;
   localparam int unsigned GapWidth = $clog2(TurnGapCycles + 1);
 

@@ -309,6 +309,8 @@ module tb_frame;
   logic hit2_cfg  [TrackCount];   // second round
   int   match2_cfg [TrackCount];
   int   step_delay;
+  logic grant_at_once;  // grant in the cycle after the request, as an idle engine does
+  int   grant_draw;
   int   drain_cycles;
 
   typedef struct {
@@ -331,6 +333,9 @@ module tb_frame;
   int            drain_timer;
   int            client_clears;
   int            out_starts;
+  int            step_done_cycle [            $];
+  int            step_ask_cycle  [            $];
+  logic          step_valid_q;
 
   function automatic int step_cycles(ovf_step_e kind);
     case (kind)
@@ -371,7 +376,8 @@ module tb_frame;
       step_done  <= 1'b0;
 
       // Grant with a random delay, one step at a time
-      if (step_valid && !step_grant && !engine_busy && $urandom_range(3) == 0) begin
+      grant_draw = $urandom_range(3);
+      if (step_valid && !step_grant && !engine_busy && (grant_at_once || grant_draw == 0)) begin
         step_log_t entry;
         step_grant  <= 1'b1;
         engine_busy <= 1'b1;
@@ -392,6 +398,7 @@ module tb_frame;
           int s;
           engine_busy     <= 1'b0;
           step_done       <= 1'b1;
+          step_done_cycle.push_back(cycle + 1);
           step_rsp        <= '0;
           step_rsp.cycles <= StepCycleWidth'(step_cycles(engine_step.kind));
           s = int'(engine_step.slot);
@@ -486,6 +493,12 @@ module tb_frame;
         end
       end
     end
+  end
+
+  // First cycle of every step request
+  always_ff @(posedge clk) begin
+    step_valid_q <= rst_n && step_valid && !step_grant;
+    if (rst_n && step_valid && !step_valid_q) step_ask_cycle.push_back(cycle);
   end
 
   assign out_idle       = (pending_records == 0);
@@ -632,6 +645,7 @@ module tb_frame;
     latency_high    = 12;
     ready_percent   = 70;
     step_delay      = 3;
+    grant_at_once   = 1'b0;
     drain_cycles    = 8;
     partition.first = SlotWidth'(FirstSlot);
     partition.last  = SlotWidth'(LastSlot);
@@ -651,6 +665,8 @@ module tb_frame;
     compl_cycle.delete();
     step_log.delete();
     step_start_cycle.delete();
+    step_done_cycle.delete();
+    step_ask_cycle.delete();
     bursts.delete();
     error_beat.delete();
     mem.delete();
@@ -754,8 +770,8 @@ module tb_frame;
   endtask
 
   // Two association rounds. Slot 40 loses detection 1 to slot 33 in the
-  // first round and takes detection 3 in the second. The third round has no
-  // live track, so its GATE and PICK passes are empty.
+  // first round and takes detection 3 in the second. No live track is left
+  // after that, so no third round runs.
   task automatic test_two_rounds();
     string expected[$];
     reset_bench();
@@ -1157,6 +1173,89 @@ module tb_frame;
     end
   endtask
 
+  // Idle cycles between the end of a step and the next request of the same
+  // frame. Inside a pass the next slot is found while the step runs, so one
+  // cycle is left. A pass change must stay below the scheduler's eight-cycle
+  // wait, or the client loses its turn. The list arrives during PREDICT and
+  // no earlier frame drains, so neither LOAD nor DRAIN adds a wait.
+  localparam int StepGapCycles = 1;
+  localparam int PassGapCycles = 7;
+
+  task automatic test_step_gaps();
+    string expected[$];
+    string pass_gaps;
+    int    widest;
+    reset_bench();
+    grant_at_once = 1'b1;
+    step_delay    = 20;
+    preset_tracks('{33, 36, 40, 41});
+    gate_steps_cfg[36] = 3;
+    hit_cfg[33]    = 1'b1;
+    hit_cfg[36]    = 1'b1;
+    hit_cfg[41]    = 1'b1;
+    match_cfg[33]  = 1;
+    match_cfg[41]  = 4;
+    hit2_cfg[36]   = 1'b1;
+    match2_cfg[36] = 2;
+    base_desc(95, 64'h0001_2000, 6, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 6, -1);
+    push_desc(64'h0001_0000, default_params());
+    wait_completions(1, 5_000, "step gaps");
+    expected = '{
+        "StepSetup 0",
+        "StepPredict 33",
+        "StepPredict 36",
+        "StepPredict 40",
+        "StepPredict 41",
+        "StepGate 33",
+        "StepGate 36",
+        "StepGate 36+",
+        "StepGate 36+",
+        "StepGate 40",
+        "StepGate 41",
+        "StepPick 33",
+        "StepPick 36",
+        "StepPick 41",
+        "StepGate 36",
+        "StepPick 36",
+        "StepUpdate 33",
+        "StepUpdate 36",
+        "StepUpdate 40",
+        "StepUpdate 41",
+        "StepBirth 0",
+        "StepBirth 3",
+        "StepBirth 5"
+    };
+    check_steps("step gaps", expected, 0);
+    expect_compl("step gaps", 0, 95, StatusOk);
+    if (step_ask_cycle.size() != expected.size() || step_done_cycle.size() != expected.size()) begin
+      fail($sformatf("step gaps: %0d requests, %0d ends", step_ask_cycle.size(),
+                     step_done_cycle.size()));
+      return;
+    end
+    widest = 0;
+    for (int i = 1; i < expected.size(); i++) begin
+      int    gap;
+      logic  same_pass;
+      string name;
+      gap = step_ask_cycle[i] - step_done_cycle[i-1] - 1;
+      same_pass = step_log[i-1].kind == StepSetup
+               || (step_log[i].kind == step_log[i-1].kind
+                   && (step_log[i].kind == StepBirth || step_log[i].slot >= step_log[i-1].slot));
+      name = step_name(step_log[i]);
+      if (same_pass && gap > StepGapCycles) begin
+        fail($sformatf("step gaps: %0d idle cycles before %s in a pass", gap, name));
+      end else if (gap > PassGapCycles) begin
+        fail($sformatf("step gaps: %0d idle cycles before %s at a pass change", gap, name));
+      end
+      if (same_pass && gap > widest) widest = gap;
+      if (!same_pass) pass_gaps = {pass_gaps, $sformatf(" %0d", gap)};
+    end
+    $display("step gaps: %0d idle cycles inside a pass at most, at pass changes%s", widest,
+             pass_gaps);
+  endtask
+
   // WATCHDOG
   initial begin
     #20_000_000;
@@ -1178,6 +1277,7 @@ module tb_frame;
     test_overlap();
     test_full_partition();
     test_global_enable();
+    test_step_gaps();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
