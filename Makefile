@@ -22,7 +22,7 @@ lint-ucode:
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP_$*) rtl/ovf_lint.vlt -f rtl/ovf_$*.f
-	$(SLANG) -q --top $(TOP_$*) -f rtl/ovf_$*.f
+	$(SLANG) -q -Werror --top $(TOP_$*) -f rtl/ovf_$*.f
 
 # ELABORATION: no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS))

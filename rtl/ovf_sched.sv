@@ -95,8 +95,13 @@ module ovf_sched
     end
   end
 
-  assign holder_ready = step_valid_i[turn_q];
-  assign holder_credit = deficit_q[turn_q] > 0;
+  // Turn holder as an index sized for the client arrays of this build
+  localparam int unsigned TurnIndexWidth = (Clients > 1) ? $clog2(Clients) : 1;
+  logic [TurnIndexWidth-1:0] turn_index;
+
+  assign turn_index    = TurnIndexWidth'(turn_q);
+  assign holder_ready  = step_valid_i[turn_index];
+  assign holder_credit = deficit_q[turn_index] > 0;
   assign turn_over     = (state_q == SchedIssue)
                        && (!holder_credit || (!holder_ready && gap_q == GapWidth'(TurnGapCycles)));
 
@@ -185,7 +190,7 @@ module ovf_sched
 
   // ENGINE PORT
   assign eng_valid_o = (state_q == SchedIssue) && holder_credit && holder_ready;
-  assign eng_req_o   = step_req_i[turn_q];
+  assign eng_req_o   = step_req_i[turn_index];
   assign step_rsp_o  = eng_rsp_i;
 
   // ASSERTIONS
