@@ -1,0 +1,165 @@
+Design review
+=============
+
+The architecture plan was reviewed before the RTL was written by reviewers who
+worked concrete cases through it: operations meeting on the same state, full
+queues, errors and resets in mid-operation, and the cycle budgets. Each row
+below is a fault that was shown with a failing case, the change made to the
+plan, and the test or run that covers it. A second reading of the plan added
+rows R2-1 to R2-5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1
+     - Track A gates d1 (d^2 = 1) and d2 (2), track B gates only d2 (3). A
+       rule of "each detection keeps its nearest track" leaves d2 marked as
+       A's, so B misses and d2 is neither matched nor born.
+     - high
+     - Greedy matching in increasing (d^2, slot, detection index), computed
+       in rounds of GATE and PICK; every unmatched detection is a birth
+       candidate.
+     - ``test-e2e`` scenario ``dr1_greedy`` and the gate unit test; the
+       ``clutter`` and ``dr5_order_and_wall`` scenes compared pair by pair
+       with the model.
+   * - DR-2
+     - With velocity relative to the sensor in the state, a stationary target
+       seen from a moving ego is predicted with the ego motion twice and fails
+       its gate every frame.
+     - high
+     - Velocity over ground in the state; the descriptor carries the ego
+       velocity, which MODEL takes out of the radial velocity and a birth puts
+       back.
+     - ``test-e2e`` scenario ``turning_ego``.
+   * - DR-3
+     - A track flagged below r_min (or not positive definite) still gates and
+       takes a detection from a second track, which then misses.
+     - medium
+     - Flagged tracks take no part in association.
+     - ``test-e2e`` scenarios ``dr3_flagged_track``, ``minimum_range`` and
+       ``npd_zero_covariance``.
+   * - DR-4
+     - A frame ended with reads outstanding; the next descriptor read of the
+       same client (same AXI ID) takes stale detection beats as its
+       descriptor.
+     - high
+     - A per-client FIFO with one entry per read burst steers every R beat;
+       beats of an ended frame are dropped and the error completion waits for
+       them.
+     - ``test-frame`` drop case; ``test-multi`` scene ``dr4_budget_load``
+       (a budget stop in mid-LOAD followed by a valid frame). A partition
+       fault cannot be provoked in mid-LOAD because CHECK tests every
+       address against the window first.
+   * - DR-5
+     - Range bins with linked lists: 1,024 detections in one bin make every
+       scan walk the bin, far past the frame-time target.
+     - high
+     - Sorted lists, rejection of out-of-order detections, and a fence table
+       of every 32nd range, so a scan reads at most 32 entries beyond its
+       candidates.
+     - ``test-gatetrack`` fence and wall cases; ``test-e2e`` scenario
+       ``dr5_order_and_wall``; ``make perf`` scene ``perf_clustered``.
+   * - DR-6
+     - A window whose lower edge is below zero maps to a wrong bin, and a
+       detection inside the gate is never tested.
+     - medium
+     - Window starts come from the fence comparison; a negative lower edge
+       starts at the first entry.
+     - ``test-gatetrack`` negative lower edge; ``test-e2e`` scenario
+       ``dr6_wide_window``.
+   * - DR-7
+     - After a repartition, a birth in a slot of another client keeps that
+       client's age and miss counters.
+     - medium
+     - A birth writes every word of its record; an assertion checks that no
+       record word is read before it is written since the birth.
+     - ``test-e2e`` scenario ``dr7_repartition``; ``test-multi`` scene
+       ``repartition``; assertion in the track manager.
+   * - DR-8
+     - A soft reset that clears the queues loses the completions of the frame
+       in flight and the queued descriptors, and refusing R beats during the
+       drain stalls the shared R channel.
+     - medium
+     - Aborted completions for the frame in flight and every queued
+       descriptor; earlier completions kept; RREADY and BREADY stay high.
+     - ``test-multi`` scenes ``dr8_soft_reset`` and ``resets``.
+   * - DR-9
+     - Wide windows make GATE steps of about 1,000 cycles, and the weight-4
+       client falls 6 points below its share.
+     - high
+     - A GATE step stops at 32 candidates and continues from a cursor kept in
+       the track scratch.
+     - ``make fairshare`` scene ``fair_wide``; ``test-multi`` scene
+       ``iso_wide``.
+   * - DR-10
+     - Residuals carried over the 32-bit broadcast bus put GATE at about 160
+       cycles against 100 planned.
+     - medium
+     - A three-word residual latch in each lane and a distance wire from each
+       lane to the gate unit.
+     - ``make steps`` (GATE still misses its budget, see the known
+       issues).
+   * - DR-11
+     - The weight-4 client's frame boundary (drain, completion, fetch, check)
+       and the loss of its deficit put it 6 to 7 points off its share.
+     - medium
+     - The next descriptor is fetched and checked during the current frame,
+       the drain overlaps the next frame, and the deficit is kept while the
+       client is backlogged.
+     - ``make fairshare`` scenes ``fair_normal`` and ``fair_wide``.
+   * - DR-12
+     - With 40-cycle function calls the serial Cholesky factor alone takes 142
+       cycles, so PREDICT exceeds 240.
+     - medium
+     - Call latencies are part of the plan: RSQRT and RECIP at most 16 cycles,
+       MODEL at most 48 and issued beside the covariance prediction.
+     - ``test-meas`` reports the latencies; ``make steps`` reports PREDICT.
+   * - R2-1
+     - Tracks with nearly equal predictions rank the same detections in the
+       same order. In groups of 8 tracks over 32 shared detections only one
+       pair matches per round, and each loser rescans its window, so a legal
+       frame takes about 251,000 cycles (558,000 with groups of 32).
+     - high
+     - Not fixed. Deferred acceptance over stored distances would bound the
+       work; the rounds remain in this release.
+     - ``test-review`` scene ``contend_32x8`` and ``review-long`` scene
+       ``contend_8x32``, both expected failures in the known issues.
+   * - R2-2
+     - With one detection buffer per client, a client with few tracks cannot
+       load its next list until its BIRTH pass ends, so it idles for about
+       3,000 cycles per frame and gets 35% of the engine at weight 4 of 8.
+     - medium
+     - Not fixed. A second buffer and fence table per client would let the
+       next list load during the current passes.
+     - ``review-long`` scene ``fair_small_partition``, an expected failure
+       in the known issues.
+   * - R2-3
+     - Parameters copied at CHECK depend on how long other clients delay the
+       descriptor read, so one software sequence can give different tracks.
+     - high
+     - The parameters are copied into the queue entry when the push is
+       accepted and used until the frame ends.
+     - ``test-host`` case ``params_copy``; ``test-multi`` scene
+       ``param_copy``; ``test-review`` scene ``param_copy_late``.
+   * - R2-4
+     - Nothing said what happens to records past the output capacity; they
+       could overwrite memory beyond the buffer inside the client's window.
+     - medium
+     - No record is written at or past the capacity; tracks and births go on,
+       and the completion carries the full count and an overflow flag.
+     - ``test-e2e`` scenario ``capacity_limits``; ``test-review`` scene
+       ``capacity_review``.
+   * - R2-5
+     - Clearing the enable left the fate of queued descriptors open, and a
+       commit could overtake them.
+     - medium
+     - Clearing the enable only refuses pushes; accepted descriptors run. A
+       commit is refused while the client has a descriptor queued.
+     - ``test-review`` scene ``disable_queued``; ``test-host`` case
+       ``commit``.

@@ -1,0 +1,91 @@
+# Overfall-EKF
+
+Overfall-EKF is a radar tracker coprocessor. It runs an extended Kalman filter
+bank over up to 512 tracks, shared by quota among up to four clients. Each
+frame brings up to 1,024 range, azimuth and radial-velocity detections. The
+block predicts every track, gates detections by Mahalanobis distance,
+associates them one to one, updates the associated tracks with the Joseph
+form, starts tentative tracks from the rest and manages them with M-of-N
+rules. The arithmetic is eight binary32 FMA lanes under a microsequencer. The
+block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
+
+```
+           APB4 subordinate                                 AXI4 manager (64-bit)
+                 |                                                    ^
+   +-------------v-----------+   +------------------+   +-------------+-------------+
+   | ovf_apb_regs            |-->| ovf_client_queue |-->| ovf_frame_ctl (per client)|
+   | global page, pages per  |   | descriptors,     |<--| fetch, check, load,       |
+   | client, PSLVERR         |<--| completions, irq |   | passes, completion        |
+   +-----+-------------------+   +------------------+   +--+--------+-------+-------+
+         |                                                  |        |       |
+   +-----v----------+   +-----------------+   +-------------v--+  +--v-------v----+
+   | ovf_part_guard |<->| ovf_axi_mgr     |<->| ovf_sched      |  | ovf_det_store |
+   | partitions and |   | ovf_axi_rd/_wr  |   | deficit round  |  | (per client)  |
+   | access checks  |   +--------^--------+   | robin          |  +-------+-------+
+   +-----^----------+            |            +-------+--------+          |
+         |              +--------+-------+            |                   |
+         +--------------| ovf_track_mgr  |   +--------v----------+  +-----v------+
+                        | track SRAM,    |<->| ovf_mx_engine     |<>| ovf_gate   |
+                        | M-of-N, output |   | ovf_useq, ROM,    |  | windows,   |
+                        | records        |   | 8 x ovf_lane/fma  |  | rounds     |
+                        +----------------+   +--------^----------+  +-----^------+
+                                                      |                   |
+                                               +------v-------------------+--+
+                                               | ovf_meas: MODEL, RSQRT,     |
+                                               | RECIP, SQRT, SINCOS,        |
+                                               | residual pipeline           |
+                                               +-----------------------------+
+```
+
+## Features
+
+- Up to four clients, each with its own register page, descriptor and
+  completion queues, interrupt, track partition and AXI window.
+- Six-state constant-acceleration tracks in the sensor frame with ego-motion
+  compensation, range, azimuth and radial-velocity measurements.
+- Mahalanobis gating with coarse range windows over a sorted detection list,
+  greedy one-to-one association in order of (distance, slot, detection).
+- Joseph-form covariance update, M-of-N confirmation, deletion after misses,
+  not-positive-definite and minimum-range handling.
+- Deficit round-robin scheduling in engine cycles with per-frame budgets.
+- Partition guard on every track memory access and every AXI burst.
+- Parameters 1 to 4 clients, 64 to 512 tracks and 256 to 1,024 detections, set
+  by one configuration struct.
+
+## Layout
+
+| path | contents |
+|---|---|
+| `rtl/` | RTL, one module per file; `ovf_pkg.sv` holds the configuration struct and the shared types |
+| `rtl/ovf_full.f`, `ovf_min.f`, `ovf_mixed.f` | file lists of the shipped builds (4/512/1,024, 1/64/256 and 4/64/256) |
+| `rtl/ucode/` | microcode source; `scripts/ucode_asm.py` generates `rtl/ovf_ucode_rom.sv` |
+| `dv/` | unit testbenches, top-level testbench, reference model, scenarios, mutant table |
+| `doc/` | interface specification, unit notes, design review, known issues |
+| `formal/` | SymbiYosys proofs of the partition guard and the scheduler |
+| `syn/` | OpenROAD flow configuration and constraints for IHP SG13G2 |
+| `sw/ovf_regs.h` | register map and memory formats for software |
+
+## Build and test
+
+The test command is `make -j$(nproc) lint elab formal test`, which `.ci/run`
+calls after installing the Python packages. It needs Verilator 5.052, slang,
+Yosys with `read_slang`, SymbiYosys, the IHP SG13G2 SRAM models under
+`$PDK_ROOT`, Python 3 with NumPy and the `softfloatpy` package.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each shipped build, and the microcode ROM freshness check |
+| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make formal` | partition guard proof (k-induction) and scheduler bound (bounded, depth 40) |
+| `make test` | unit testbenches and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review` |
+| `make steps` | engine cycles per step kind at the top level against the plan's step budgets |
+| `make perf`, `make fairshare` | frame-time and fair-share targets (outside CI) |
+| `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
+
+## Results
+
+Results are filled in from the make targets that measured them.
+
+## Known issues
+
+See `doc/known_issues.rst`.
