@@ -33,7 +33,8 @@ elab-%:
 
 # TESTS
 # The top-level tests share one testbench build under $(BUILD)/tb
-E2E_BUILD := $(BUILD)
+E2E_BUILD   := $(BUILD)
+ENDS_BUILD  := $(BUILD)
 MULTI_BUILD := $(BUILD)/multi
 
 include dv/fma/fma.mk
@@ -44,18 +45,20 @@ include dv/unit/frame.mk
 include dv/unit/gatetrack.mk
 include dv/tb/tb.mk
 include dv/tests/e2e.mk
+include dv/tests/ends.mk
 include formal/formal.mk
 include syn/syn.mk
 include dv/perf/perf.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e test-multi test-review
+TOP_TESTS  := test-host test-e2e test-multi test-review test-ends
 
 # The top-level tests start once both testbench builds exist, so that no two
 # of them build the same testbench at once.
 test:
-	$(MAKE) $(UNIT_TESTS) $(call tb_bin,default) $(call tb_bin,min)
+	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b)))
 	$(MAKE) $(TOP_TESTS)
+	$(MAKE) test-bound
 
 formal: formal-sched
 

@@ -1,0 +1,290 @@
+import copy
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "model"))
+import ovf_model as om  # noqa: E402
+import scenarios as sc  # noqa: E402
+from scenarios import ScenarioError, World, sort_dets  # noqa: E402
+
+# Builds at the ends of the parameter ranges, by testbench variant name
+BUILDS = {
+    "min": om.Config(clients=1, tracks=64, detections=256),
+    "mixed": om.Config(clients=4, tracks=64, detections=256),
+    "default": om.Config(),
+}
+LANES = 8
+SIZES_MASK = 0x0000FF0F
+SHORT_RANGE = 0.5         # below the default R_MIN
+NEAR_CLUTTER = (6.0, 50.0)
+FAR_CLUTTER = (115.0, 195.0)
+
+
+# SCENE
+class EndScene(sc.Scene):
+    def __init__(self, name, seed, variant, latency=(0, 40), stall=20):
+        super().__init__(name, seed, latency, stall, BUILDS[variant])
+        self.variant = variant
+        self.check_sizes()
+
+    def read(self, addr, value, mask=0xFFFFFFFF):
+        self.cmds.append(f"apb_read 0x{addr:04x} 0x{value:08x} 0x{mask:08x}")
+
+    def check_sizes(self):
+        """The testbench overrides must reach the block's configuration."""
+        cfg = self.cfg
+        self.comment(f"{cfg.clients} clients, {cfg.tracks} tracks, {cfg.detections} detections")
+        self.read(om.REG_SIZES, (LANES << 8) | cfg.clients, SIZES_MASK)
+        self.read(om.REG_SIZES2, cfg.tracks | (cfg.detections << 16))
+        for c, part in enumerate(self.model.active):
+            self.read(om.REG_ACTIVE_BASE + om.REG_PART_STRIDE * c, part.first)
+            self.read(om.REG_ACTIVE_BASE + om.REG_PART_STRIDE * c + 4, part.last)
+
+    def _robust(self, res):
+        # Leave out pairs that no gate move can admit, which keeps long
+        # lists fast and changes no decision.
+        near = copy.copy(res)
+        near.tested = [p for p in res.tested if p.d2 * (1 - sc.GATE_MARGIN) <= res.gamma]
+        return super()._robust(near)
+
+    def expectation(self, mem_path):
+        exp = super().expectation(mem_path)
+        exp["variant"] = self.variant
+        return exp
+
+
+# STIMULUS
+def grid_world(count, r_lo, r_hi, az_lim, rng, speed=2.0):
+    """Targets on a range and azimuth grid, far enough apart that no gate
+    holds two of them."""
+    cols = 4 if count >= 16 else 2
+    rows = -(-count // cols)
+    w = World()
+    for k in range(count):
+        r = r_lo + (r_hi - r_lo) * (k // cols) / max(rows - 1, 1)
+        az = -az_lim + 2 * az_lim * (k % cols + 0.5) / cols
+        w.add_target(r + rng.uniform(-0.3, 0.3), az + rng.uniform(-0.03, 0.03),
+                     speed=rng.uniform(0, speed), course=rng.uniform(-math.pi, math.pi))
+    return w
+
+
+def clutter_dets(rng, count, r_lim, az_lim=1.2):
+    return [(rng.uniform(*r_lim), rng.uniform(-az_lim, az_lim), rng.uniform(-10, 10))
+            for _ in range(count)]
+
+
+def full_scan(world, total, clutter_range, sigma=(0.05, 0.005, 0.1), short=0):
+    """Every visible target plus clutter away from the targets, total
+    detections. The first short of them lie below R_MIN and are rejected."""
+    def draw(rng):
+        dets = world.scan(rng, sigma=sigma)
+        dets += [(SHORT_RANGE, rng.uniform(-1, 1), 0.0) for _ in range(short)]
+        dets += clutter_dets(rng, total - len(dets), clutter_range)
+        return sort_dets(dets)
+    return draw
+
+
+def run_full(s, c, world, frames, total, clutter_range, dt=0.1, cap=None, short=0):
+    results = []
+    for _ in range(frames):
+        ego = world.step(dt)
+        results.append(s.frame(c, full_scan(world, total, clutter_range, short=short), dt=dt,
+                               ego=ego, cap=cap, retries=40))
+    return results
+
+
+def expect(cond, text):
+    if not cond:
+        raise ScenarioError(text)
+
+
+# SCENARIOS
+SCENARIOS = {}
+
+
+def scenario(fn):
+    SCENARIOS[fn.__name__] = fn
+    return fn
+
+
+@scenario
+def ends_min_full():
+    """One client fills all 64 slots from a list of 256 detections, keeps
+    them full while clutter births are dropped, and refills slots freed by
+    lost targets."""
+    s = EndScene("ends_min_full", 501, "min")
+    cfg = s.cfg
+    rng = np.random.default_rng(502)
+    s.setup_client(0)
+    w = grid_world(cfg.tracks, 12.0, 100.0, 1.0, rng)
+    clutter = FAR_CLUTTER
+
+    s.comment("a full list: 64 births, 192 dropped")
+    res = run_full(s, 0, w, 1, cfg.detections, clutter)[0]
+    expect(res.births == cfg.tracks and res.dropped == cfg.detections - cfg.tracks,
+           f"ends_min_full: births {res.births}, dropped {res.dropped}")
+
+    s.comment("full partition: every target associated, every clutter birth dropped")
+    for res in run_full(s, 0, w, 2, cfg.detections, clutter):
+        expect(len(res.matches) == cfg.tracks and res.births == 0
+               and res.dropped == cfg.detections - cfg.tracks,
+               f"ends_min_full: {len(res.matches)} matches, {res.dropped} dropped")
+
+    s.comment("eight targets vanish until their tracks are deleted and reborn from clutter")
+    for t in w.targets[::8]:
+        t["visible"] = False
+    lost = run_full(s, 0, w, 3, cfg.detections, clutter)
+    expect(lost[-1].births == 8, f"ends_min_full: {lost[-1].births} births into freed slots")
+    for t in w.targets:
+        t["visible"] = True
+
+    s.comment("output overflow and the size limits of DET_COUNT and OUT_CAP")
+    res = run_full(s, 0, w, 1, cfg.detections, clutter, cap=cfg.tracks // 2)[0]
+    expect(res.flags & om.FLAG_OUT_OVERFLOW, "ends_min_full: no overflow")
+    ego = w.step(0.1)
+    for kw in (dict(det_count=cfg.detections + 1), dict(cap=cfg.tracks + 1)):
+        res = s.frame(0, full_scan(w, cfg.detections, clutter), ego=ego, margins=False, **kw)
+        expect(res.status == om.STATUS_DESC_ERROR, f"ends_min_full: {kw} accepted")
+    run_full(s, 0, w, 1, cfg.detections, clutter, cap=cfg.tracks)
+    return s
+
+
+@scenario
+def ends_mixed_full():
+    """Four clients of 16 slots each run at once in their own windows, with
+    their own parameters. Every client fills its partition and drops
+    births, and client 0 and 3 read lists of 256 detections."""
+    s = EndScene("ends_mixed_full", 511, "mixed")
+    cfg = s.cfg
+    rng = np.random.default_rng(512)
+    share = cfg.tracks // cfg.clients
+    params = {0: None, 1: dict(gamma=12.0), 2: dict(mnk=0x333, var_azimuth=2e-4),
+              3: dict(q=0.5, p0_vel=16.0)}
+    totals = {0: cfg.detections, 1: 64, 2: 24, 3: cfg.detections}
+    worlds = {}
+    for c in range(cfg.clients):
+        s.setup_client(c, params=params[c])
+        worlds[c] = grid_world(share, 15.0 + 3 * c, 100.0, 0.9, rng)
+    clutter = FAR_CLUTTER
+
+    s.comment("SLOT RANGE LIMIT: TRACK_LAST of 64 is refused")
+    s.disable(3)
+    s.stage(3, 48, cfg.tracks, *sc.window(3))
+    expect(s.write(om.REG_COMMIT, 3), "ends_mixed_full: TRACK_LAST 64 accepted")
+    s.stage(3, 48, cfg.tracks - 1, *sc.window(3))
+    expect(not s.write(om.REG_COMMIT, 3), "ends_mixed_full: commit of client 3 refused")
+    s.write(sc.client_reg(3, om.REG_CTRL), sc.CTRL_ENABLE)
+
+    s.comment("every client fills its 16 slots")
+    for k in range(4):
+        for c in range(cfg.clients):
+            res = run_full(s, c, worlds[c], 1, totals[c], clutter)[0]
+            if k == 0:
+                expect(res.births == share and res.dropped == totals[c] - share,
+                       f"ends_mixed_full: client {c} births {res.births}")
+            else:
+                expect(len(res.matches) == share and res.dropped == totals[c] - share,
+                       f"ends_mixed_full: client {c} frame {k}: {len(res.matches)} matches")
+
+    s.comment("targets of client 1 and 2 vanish; freed slots are refilled")
+    for c in (1, 2):
+        for t in worlds[c].targets[::4]:
+            t["visible"] = False
+    for k in range(3):
+        for c in range(cfg.clients):
+            run_full(s, c, worlds[c], 1, totals[c], clutter)
+    return s
+
+
+@scenario
+def ends_min_far():
+    """Targets behind 190 near detections, so that their list indices reach
+    255, with two rejected detections in every list."""
+    s = EndScene("ends_min_far", 521, "min")
+    cfg = s.cfg
+    rng = np.random.default_rng(522)
+    s.setup_client(0, params=dict(mnk=0x222))
+    w = grid_world(cfg.tracks, 60.0, 190.0, 1.1, rng, speed=4.0)
+    s.comment("births of every target from a list of targets only")
+    res = run_full(s, 0, w, 1, cfg.tracks, NEAR_CLUTTER)[0]
+    expect(res.births == cfg.tracks, f"ends_min_far: births {res.births}")
+    s.comment("near clutter ahead of the targets, every birth dropped")
+    for res in run_full(s, 0, w, 4, cfg.detections, NEAR_CLUTTER, short=2):
+        top = max(p.index for p in res.matches.values())
+        expect(len(res.matches) == cfg.tracks and res.rejected == 2
+               and top == cfg.detections - 1 and res.dropped == cfg.detections - 2 - cfg.tracks,
+               f"ends_min_far: {len(res.matches)} matches, highest index {top}")
+    return s
+
+
+@scenario
+def ends_mixed_far():
+    """Every client of the mixed build reads lists of 256 detections whose
+    targets come last, at the same time."""
+    s = EndScene("ends_mixed_far", 531, "mixed", latency=(10, 60), stall=25)
+    cfg = s.cfg
+    rng = np.random.default_rng(532)
+    share = cfg.tracks // cfg.clients
+    worlds = {}
+    for c in range(cfg.clients):
+        s.setup_client(c, params=dict(mnk=0x222))
+        worlds[c] = grid_world(share, 70.0 + 5 * c, 180.0, 1.0, rng, speed=3.0)
+    for c in range(cfg.clients):
+        run_full(s, c, worlds[c], 1, share, NEAR_CLUTTER)
+    for k in range(3):
+        for c in range(cfg.clients):
+            res = run_full(s, c, worlds[c], 1, cfg.detections, NEAR_CLUTTER, short=c)[0]
+            top = max(p.index for p in res.matches.values())
+            expect(len(res.matches) == share and top == cfg.detections - 1,
+                   f"ends_mixed_far: client {c}: {len(res.matches)} matches, index {top}")
+    return s
+
+
+@scenario
+def bound_load():
+    """Four clients of two slots each read lists of 1,024 detections over
+    a fast bus, so that the list reads, not the steps, set the frame time."""
+    s = EndScene("bound_load", 541, "default", latency=(0, 2), stall=0)
+    cfg = s.cfg
+    rng = np.random.default_rng(542)
+    share = cfg.tracks // cfg.clients
+    worlds = {}
+    for c in range(cfg.clients):
+        s.setup_client(c, first=c * share, last=c * share + 1)
+        worlds[c] = grid_world(2, 150.0, 190.0, 0.5, rng)
+    for k in range(4):
+        for c in range(cfg.clients):
+            run_full(s, c, worlds[c], 1, cfg.detections, NEAR_CLUTTER)
+    return s
+
+
+# ENTRY
+def build(names, out_dir):
+    made = []
+    for name in names:
+        scene = SCENARIOS[name]()
+        cmd = scene.finish(out_dir)
+        made.append((name, cmd, scene))
+    return made
+
+
+def main(argv):
+    import argparse
+    ap = argparse.ArgumentParser(description="Write the scenarios of the parameter ends.")
+    ap.add_argument("--out", default="build/ends/scenarios")
+    ap.add_argument("names", nargs="*")
+    args = ap.parse_args(argv)
+    for name, cmd, scene in build(args.names or list(SCENARIOS), args.out):
+        frames = sum(len(scene.model.frame_results(c)) for c in range(scene.cfg.clients))
+        print(f"{name} ({scene.variant}): {frames} frames, closest gate margin "
+              f"{scene.min_margin:.3f}, float32 drift {scene.max_drift * 1000:.3f} mm")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
