@@ -571,8 +571,10 @@ Bounds
 ------
 
 Every accepted descriptor completes or reports an error. Take a client ``c``
-whose descriptor reaches the head of its queue, with AXI responses returning
-within ``L`` cycles of their request. Its frame completes within
+whose descriptor reaches the head of its queue, with every AXI burst of the
+block returning its last beat or its write response within ``L`` cycles of
+its request, time spent behind other clients' bursts included. Its frame
+completes within
 
 ``T = (B / (w_c * QUANTUM) + 2) * sum_k (2 * w_k * QUANTUM + S + 12) + N * (S + 7) + 4 * L * (DET_COUNT / 8 + 4) + D``
 
