@@ -2,9 +2,11 @@
 module ovf_apb_regs
   import ovf_pkg::*;
 #(
-  parameter ovf_cfg_t Cfg       = OvfDefaultCfg,
-  parameter type      apb_req_t = ovf_apb_req_t,
-  parameter type      apb_rsp_t = ovf_apb_rsp_t
+  parameter  ovf_cfg_t    Cfg          = OvfDefaultCfg,
+  parameter  type         apb_req_t    = ovf_apb_req_t,
+  parameter  type         apb_rsp_t    = ovf_apb_rsp_t,
+  localparam int unsigned QuantumWidth = 16,
+  localparam int unsigned WeightWidth  = 4
 ) (
   input  logic                               clk_i,
   // Assertions disable on the reset, which is not a synchronous use
@@ -17,8 +19,8 @@ module ovf_apb_regs
   /* verilator lint_on UNUSEDSIGNAL */
   output apb_rsp_t                           apb_rsp_o,
   output logic                               global_enable_o,
-  output logic            [            15:0] quantum_o,
-  output logic            [             3:0] weight_o         [Cfg.Clients],
+  output logic            [QuantumWidth-1:0] quantum_o,
+  output logic            [ WeightWidth-1:0] weight_o         [Cfg.Clients],
   output ovf_partition_t                     stage_o          [Cfg.Clients],
   input  ovf_partition_t                     active_i         [Cfg.Clients],
   output logic                               commit_valid_o,
@@ -47,7 +49,8 @@ module ovf_apb_regs
   localparam int unsigned Clients = Cfg.Clients;
   localparam int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1;
   localparam int unsigned PageBits = 12;
-  localparam int unsigned PartWords = 6;
+  localparam int unsigned PartStrideBits = $clog2(RegPartStride);
+  localparam int unsigned PartAreaBits = $clog2(RegActiveBase - RegStageBase);
 
   // Reset values of the client parameters
   localparam f32_t ResetVarRange = 32'h3c23_d70a;  // 0.01
@@ -63,8 +66,8 @@ module ovf_apb_regs
   localparam logic [3:0] ResetM = 4'd2;
   localparam logic [3:0] ResetN = 4'd3;
   localparam logic [3:0] ResetK = 4'd3;
-  localparam logic [15:0] ResetQuantum = 16'd128;
-  localparam logic [3:0] ResetWeight = 4'd1;
+  localparam logic [QuantumWidth-1:0] ResetQuantum = QuantumWidth'(128);
+  localparam logic [WeightWidth-1:0] ResetWeight = WeightWidth'(1);
 
   // CTRL and status bits
   localparam int unsigned CtrlEnable = 0;
@@ -88,14 +91,14 @@ module ovf_apb_regs
     return part;
   endfunction
 
-  function automatic logic [31:0] partition_word(ovf_partition_t part, logic [2:0] word);
-    case (word)
-      3'd0:    return 32'(part.first);
-      3'd1:    return 32'(part.last);
-      3'd2:    return part.base[31:0];
-      3'd3:    return part.base[63:32];
-      3'd4:    return part.limit[31:0];
-      default: return part.limit[63:32];
+  function automatic logic [31:0] partition_word(ovf_partition_t part, logic [11:0] field);
+    case (field)
+      PartTrackFirst: return 32'(part.first);
+      PartTrackLast:  return 32'(part.last);
+      PartBaseLo:     return part.base[31:0];
+      PartBaseHi:     return part.base[63:32];
+      PartLimitLo:    return part.limit[31:0];
+      default:        return part.limit[63:32];
     endcase
   endfunction
 
@@ -155,7 +158,7 @@ module ovf_apb_regs
   logic         stage_hit;
   logic         active_hit;
   index_t       part_client;
-  logic   [2:0] part_word;
+  logic  [11:0] part_field;
   logic         part_hit;
 
   assign weight_client = narrow(32'(offset - RegWeightBase) >> 2);
@@ -163,18 +166,20 @@ module ovf_apb_regs
                       && (32'(offset) < 32'(RegWeightBase) + 4 * Clients)
                       && (offset[1:0] == 2'b00);
 
-  assign part_client = narrow(32'(offset[7:5]));
-  assign part_word = offset[4:2];
-  assign part_hit    = (32'(offset[7:0]) < 32'(RegPartStride) * Clients)
-                    && (32'(part_word) < PartWords)
+  assign part_client = narrow(32'(offset[PartAreaBits-1:PartStrideBits]));
+  assign part_field  = 12'(offset[PartStrideBits-1:0]);
+  assign part_hit    = (32'(offset[PartAreaBits-1:0]) < 32'(RegPartStride) * Clients)
+                    && (part_field <= PartLimitHi)
                     && (offset[1:0] == 2'b00);
-  assign stage_hit = (offset[11:8] == RegStageBase[11:8]) && part_hit;
-  assign active_hit = (offset[11:8] == RegActiveBase[11:8]) && part_hit;
+  assign stage_hit   = (offset[PageBits-1:PartAreaBits] == RegStageBase[PageBits-1:PartAreaBits])
+                    && part_hit;
+  assign active_hit  = (offset[PageBits-1:PartAreaBits] == RegActiveBase[PageBits-1:PartAreaBits])
+                    && part_hit;
 
   // REGISTERS
   logic                              global_enable_q;
-  logic           [            15:0] quantum_q;
-  logic           [             3:0] weight_q                                         [Clients];
+  logic           [QuantumWidth-1:0] quantum_q;
+  logic           [ WeightWidth-1:0] weight_q                                         [Clients];
   logic           [     Clients-1:0] fault_q;
   ovf_partition_t                    stage_q                                          [Clients];
   logic           [     Clients-1:0] enable_q;
@@ -222,7 +227,7 @@ module ovf_apb_regs
         end
         RegQuantum: begin
           rdata   = 32'(quantum_q);
-          refused = (wdata[15:0] == '0);
+          refused = (wdata[QuantumWidth-1:0] == '0);
         end
         RegFault: begin
           rdata = 32'(fault_q);
@@ -233,12 +238,12 @@ module ovf_apb_regs
         default: begin
           if (weight_hit) begin
             rdata   = 32'(weight_q[weight_client]);
-            refused = (wdata[3:0] == '0);
+            refused = (wdata[WeightWidth-1:0] == '0);
           end else if (stage_hit) begin
-            rdata = partition_word(stage_q[part_client], part_word);
+            rdata = partition_word(stage_q[part_client], part_field);
           end else if (active_hit) begin
             read_only = 1'b1;
-            rdata     = partition_word(active_i[part_client], part_word);
+            rdata     = partition_word(active_i[part_client], part_field);
           end else begin
             hit = 1'b0;
           end
@@ -356,19 +361,19 @@ module ovf_apb_regs
         global_enable_q <= wdata[0];
       end
       if (offset == RegQuantum) begin
-        quantum_q <= wdata[15:0];
+        quantum_q <= wdata[QuantumWidth-1:0];
       end
       if (weight_hit) begin
-        weight_q[weight_client] <= wdata[3:0];
+        weight_q[weight_client] <= wdata[WeightWidth-1:0];
       end
       if (stage_hit) begin
-        case (part_word)
-          3'd0:    stage_q[part_client].first <= wdata[SlotWidth-1:0];
-          3'd1:    stage_q[part_client].last <= wdata[SlotWidth-1:0];
-          3'd2:    stage_q[part_client].base[31:0] <= wdata;
-          3'd3:    stage_q[part_client].base[63:32] <= wdata;
-          3'd4:    stage_q[part_client].limit[31:0] <= wdata;
-          default: stage_q[part_client].limit[63:32] <= wdata;
+        case (part_field)
+          PartTrackFirst: stage_q[part_client].first <= wdata[SlotWidth-1:0];
+          PartTrackLast:  stage_q[part_client].last <= wdata[SlotWidth-1:0];
+          PartBaseLo:     stage_q[part_client].base[31:0] <= wdata;
+          PartBaseHi:     stage_q[part_client].base[63:32] <= wdata;
+          PartLimitLo:    stage_q[part_client].limit[31:0] <= wdata;
+          default:        stage_q[part_client].limit[63:32] <= wdata;
         endcase
       end
     end

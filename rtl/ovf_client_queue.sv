@@ -35,7 +35,7 @@ module ovf_client_queue
   localparam int unsigned ComplDepth = Cfg.ComplQueueDepth;
   localparam int unsigned DescLevelWidth = $clog2(DescDepth + 1);
   localparam int unsigned ComplLevelWidth = $clog2(ComplDepth + 1);
-  localparam int unsigned SumWidth = 4;  // queued plus in flight plus held, at most 8
+  localparam int unsigned SumWidth = $clog2(DescDepth + ComplDepth + 1);  // queued, in flight, held
 
   // DESCRIPTOR QUEUE
   logic                      desc_full;

@@ -14,9 +14,26 @@ module ovf_meas_xmul
     output xf_t      result_o
 );
 
-  localparam int unsigned HalfWidth = XfManWidth / 2;
-  localparam int unsigned PartWidth = XfManWidth + HalfWidth;
   localparam int unsigned ProdWidth = 2 * XfManWidth;
+
+  // Rows left after each level of 3:2 compression of the partial products
+  function automatic int unsigned rows_after(int unsigned levels);
+    int unsigned rows = XfManWidth;
+    for (int unsigned level = 0; level < levels; level++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned levels = 0;
+    while (rows_after(levels) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned Levels = tree_levels();
 
   // OPERANDS
   logic     read_valid_q;
@@ -41,9 +58,42 @@ module ovf_meas_xmul
   end
 
   // PARTIAL PRODUCTS
+  // The product leaves this stage as a sum and a carry vector, and the carry
+  // propagation is done in the next one.
+  for (genvar level = 0; level <= Levels; level++) begin : g_level
+    localparam int unsigned Rows = rows_after(level);
+
+    logic [ProdWidth-1:0] row[Rows];
+
+    if (level == 0) begin : g_rows
+      for (genvar bit_index = 0; bit_index < XfManWidth; bit_index++) begin : g_row
+        assign row[bit_index] = b_q.man[bit_index] ? ProdWidth'(a_q.man) << bit_index : '0;
+      end
+    end else begin : g_compress
+      localparam int unsigned Above  = rows_after(level - 1);
+      localparam int unsigned Groups = Above / 3;
+
+      for (genvar group = 0; group < Groups; group++) begin : g_group
+        logic [ProdWidth-1:0] x;
+        logic [ProdWidth-1:0] y;
+        logic [ProdWidth-1:0] z;
+
+        assign x = g_level[level-1].row[3*group];
+        assign y = g_level[level-1].row[3*group+1];
+        assign z = g_level[level-1].row[3*group+2];
+        assign row[2*group]   = x ^ y ^ z;
+        assign row[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+
+      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_pass
+        assign row[2*Groups+rest] = g_level[level-1].row[3*Groups+rest];
+      end
+    end
+  end
+
   logic                     prod_valid_q;
-  logic     [PartWidth-1:0] part_low_q;
-  logic     [PartWidth-1:0] part_high_q;
+  logic     [ProdWidth-1:0] sum_q;
+  logic     [ProdWidth-1:0] carry_q;
   xf_exp_t                  exp_q;
   logic                     sign_q;
   logic                     nan_q;
@@ -60,20 +110,20 @@ module ovf_meas_xmul
   end
 
   always_ff @(posedge clk_i) begin
-    part_low_q  <= a_q.man * b_q.man[HalfWidth-1:0];
-    part_high_q <= a_q.man * b_q.man[XfManWidth-1:HalfWidth];
-    exp_q       <= a_q.exp + b_q.exp;
-    sign_q      <= a_q.sign ^ b_q.sign ^ negate_q;
-    nan_q       <= a_q.nan | b_q.nan | (a_q.infinite & b_q.zero) | (a_q.zero & b_q.infinite);
-    inf_q       <= a_q.infinite | b_q.infinite;
-    zero_q      <= a_q.zero | b_q.zero;
-    prod_dst_q  <= read_dst_q;
+    sum_q      <= g_level[Levels].row[0];
+    carry_q    <= g_level[Levels].row[1];
+    exp_q      <= a_q.exp + b_q.exp;
+    sign_q     <= a_q.sign ^ b_q.sign ^ negate_q;
+    nan_q      <= a_q.nan | b_q.nan | (a_q.infinite & b_q.zero) | (a_q.zero & b_q.infinite);
+    inf_q      <= a_q.infinite | b_q.infinite;
+    zero_q     <= a_q.zero | b_q.zero;
+    prod_dst_q <= read_dst_q;
   end
 
   // SUM AND NORMALIZE
   logic [ProdWidth-1:0] product;
 
-  assign product = {part_high_q, {HalfWidth{1'b0}}} + ProdWidth'(part_low_q);
+  assign product = sum_q + carry_q;
 
   always_comb begin
     result_o      = '0;

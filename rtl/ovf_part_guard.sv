@@ -42,7 +42,7 @@ module ovf_part_guard
 
   typedef logic [IndexWidth-1:0] index_t;
 
-  ovf_partition_t               active_q                                              [Clients];
+  ovf_partition_t               active_q        [Clients];
   logic           [Clients-1:0] window_valid_q;  // a window was committed since reset
   logic                         commit_clear_q;
   ovf_partition_t               commit_old_q;
@@ -68,38 +68,56 @@ module ovf_part_guard
   endfunction
 
   // COMMIT CHECK
-  ovf_partition_t               commit_stage;
+  // The checks of every staged partition are registered, and the write only
+  // selects a result. The staged value they were made on is the one
+  // committed, and the cycle after a commit is refused because the results
+  // still hold the old active ranges. An APB access gives both a cycle of
+  // slack, so the register port sees no change. Busy is applied in the
+  // commit cycle itself.
+  ovf_partition_t               stage_seen_q[Clients];
+  logic           [Clients-1:0] stage_ok_q;
+  logic           [Clients-1:0] stage_ok;
   index_t                       commit_index;
-  logic           [Clients-1:0] slot_overlap;
-  logic           [Clients-1:0] window_overlap;
-  logic                         commit_shape_ok;
-
-  assign commit_index = narrow(commit_client_i);
-  assign commit_stage = stage_i[commit_index];
-
-  assign commit_shape_ok = (commit_stage.first <= commit_stage.last)
-                        && (32'(commit_stage.last) < Tracks)
-                        && (commit_stage.base <= commit_stage.limit)
-                        && in_bounds(
-    commit_stage.limit
-  );
+  ovf_partition_t               commit_stage;
 
   always_comb begin
-    for (int unsigned other = 0; other < Clients; other++) begin
-      slot_overlap[other] = (index_t'(other) != commit_index)
-                         && (commit_stage.first <= active_q[other].last)
-                         && (active_q[other].first <= commit_stage.last);
-      window_overlap[other] = (index_t'(other) != commit_index)
-                           && window_valid_q[other]
-                           && (commit_stage.base <= active_q[other].limit)
-                           && (active_q[other].base <= commit_stage.limit);
+    for (int unsigned c = 0; c < Clients; c++) begin
+      stage_ok[c] = (stage_i[c].first <= stage_i[c].last)
+                 && (32'(stage_i[c].last) < Tracks)
+                 && (stage_i[c].base <= stage_i[c].limit)
+                 && in_bounds(stage_i[c].limit);
+      for (int unsigned other = 0; other < Clients; other++) begin
+        if (other != c) begin
+          if (stage_i[c].first <= active_q[other].last
+              && active_q[other].first <= stage_i[c].last) begin
+            stage_ok[c] = 1'b0;
+          end
+          if (window_valid_q[other]
+              && stage_i[c].base <= active_q[other].limit
+              && active_q[other].base <= stage_i[c].limit) begin
+            stage_ok[c] = 1'b0;
+          end
+        end
+      end
     end
   end
 
-  assign commit_ok_o = built(
-    commit_client_i
-  ) && !client_busy_i[commit_index] && commit_shape_ok && (slot_overlap == '0) &&
-    (window_overlap == '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_ok_q   <= '0;
+      stage_seen_q <= '{default: '0};
+    end else begin
+      stage_ok_q   <= stage_ok;
+      stage_seen_q <= stage_i;
+    end
+  end
+
+  assign commit_index = narrow(commit_client_i);
+  assign commit_stage = stage_seen_q[commit_index];
+  assign commit_ok_o  = built(commit_client_i)
+                     && stage_ok_q[commit_index]
+                     && !commit_clear_q
+                     && !client_busy_i[commit_index];
 
   // ACCESS CHECKS
   logic [SlotWidth-1:0] trk_first;
@@ -218,6 +236,12 @@ module ovf_part_guard
   assert property (commit_valid_i && commit_ok_o |-> !client_busy_i[commit_index]);
   a_commit_clear :
   assert property (commit_valid_i && commit_ok_o |=> commit_clear_o);
+
+  // The registered check agrees with the rule applied in the commit cycle
+  a_commit_stage_settled :
+  assert property (commit_valid_i && commit_ok_o |-> stage_i[commit_index] == commit_stage);
+  a_commit_rule_now :
+  assert property (commit_valid_i && commit_ok_o |-> stage_ok[commit_index]);
 
   // $past is shared between generate iterations in Verilator 5.052, so the
   // previous partitions are kept in explicit registers.

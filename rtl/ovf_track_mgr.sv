@@ -69,13 +69,18 @@ module ovf_track_mgr
   localparam logic [7:0]  MaxCount  = 8'hff;
 
   // SLOT RANGES
+  // Shifts only, to keep adders off the slot-wide masks
   function automatic logic [Tracks-1:0] range_mask(logic [SlotWidth-1:0] first,
                                                    logic [SlotWidth-1:0] last);
-    logic [Tracks:0] from_first;
-    logic [Tracks:0] to_last;
-    from_first = ~((Tracks + 1)'(1) << first) + 1'b1;
-    to_last    = ((Tracks + 1)'(2) << last) - 1'b1;
-    return Tracks'(from_first & to_last);
+    logic [Tracks-1:0] from_first;
+    logic [Tracks-1:0] to_last;
+    from_first = {Tracks{1'b1}} << first;
+    if (32'(last) >= Tracks - 1) begin
+      to_last = '1;
+    end else begin
+      to_last = {Tracks{1'b1}} >> (SlotWidth'(Tracks - 1) - last);
+    end
+    return from_first & to_last;
   endfunction
 
   // PORT ARBITRATION
@@ -425,7 +430,18 @@ module ovf_track_mgr
   // SLOT VALID BITS
   logic [Tracks-1:0] valid_q;
   logic [Tracks-1:0] clear_mask;
-  logic [Tracks-1:0] part_mask [Clients];
+  logic [Tracks-1:0] part_mask_q [Clients];
+
+  // A partition changes only on a commit, while its client is idle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_mask_q <= '{default: '0};
+    end else begin
+      for (int c = 0; c < Clients; c++) begin
+        part_mask_q[c] <= range_mask(partition_i[c].first, partition_i[c].last);
+      end
+    end
+  end
 
   always_comb begin
     clear_mask = '0;
@@ -434,9 +450,8 @@ module ovf_track_mgr
                  | range_mask(commit_new_i.first, commit_new_i.last);
     end
     for (int c = 0; c < Clients; c++) begin
-      part_mask[c] = range_mask(partition_i[c].first, partition_i[c].last);
       if (client_clear_i[c]) begin
-        clear_mask |= part_mask[c];
+        clear_mask |= part_mask_q[c];
       end
     end
   end
@@ -451,7 +466,14 @@ module ovf_track_mgr
 
   assign slot_valid_o = valid_q;
 
+  // FREE SLOTS
+  // The encoder output is registered, so free_slot_o follows slot_valid_o one
+  // cycle later. Frame control reads it only after a step has ended.
+  logic [Clients-1:0]  free_valid_q;
+  logic [SlotWidth-1:0] free_slot_q [Clients];
+
   for (genvar c = 0; c < Clients; c++) begin : g_free
+    logic                free_found;
     logic [SlotBits-1:0] free_index;
 
     ovf_prio_enc #(
@@ -459,13 +481,24 @@ module ovf_track_mgr
       .IndexWidth (SlotBits)
     ) u_free_enc (
       .bits_i  (~valid_q),
-      .mask_i  (part_mask[c]),
-      .valid_o (free_valid_o[c]),
+      .mask_i  (part_mask_q[c]),
+      .valid_o (free_found),
       .index_o (free_index)
     );
 
-    assign free_slot_o[c] = SlotWidth'(free_index);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        free_valid_q[c] <= 1'b0;
+        free_slot_q[c]  <= '0;
+      end else begin
+        free_valid_q[c] <= free_found;
+        free_slot_q[c]  <= SlotWidth'(free_index);
+      end
+    end
   end
+
+  assign free_valid_o = free_valid_q;
+  assign free_slot_o  = free_slot_q;
 
   // PER-CLIENT COUNTERS
   for (genvar c = 0; c < Clients; c++) begin : g_count
@@ -544,7 +577,11 @@ module ovf_track_mgr
   endclocking
   default disable iff (!rst_ni);
 
+  // Requests held until taken
   a_fin_held: assert property (fin_valid_i && !fin_done_o |=> fin_valid_i && $stable(fin_req_i));
+  a_gate_held: assert property (gate_valid_i && !gate_ready_o
+                                |=> gate_valid_i && $stable(gate_req_i));
+
   logic [ClientBits-1:0] req_client;
   logic [SlotBits-1:0]   req_slot;
   logic [ClientBits-1:0] acc_client;
@@ -562,11 +599,11 @@ module ovf_track_mgr
   a_update_of_valid: assert property (fin_state_q == FinIdle && fin_valid_i && !fin_req_i.birth
                                       |-> valid_q[req_slot]);
   a_birth_in_partition: assert property (fin_state_q == FinIdle && fin_valid_i && fin_req_i.birth
-                                         |-> part_mask[req_client][req_slot]);
+                                         |-> part_mask_q[req_client][req_slot]);
 
   // No track write lands outside the partition of its client
   a_write_in_partition: assert property (ram_req && acc_req_q.write
-                                         |-> part_mask[acc_client][acc_slot]);
+                                         |-> part_mask_q[acc_client][acc_slot]);
 
   // Words written since the slot was last freed; a read of any other word
   // would show data of an earlier owner.

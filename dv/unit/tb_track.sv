@@ -573,7 +573,10 @@ module tb_track #(
     valid_low = slot_valid[31:0];
     pulse_client_clear(1);
     @(posedge clk);
-    check(slot_valid[63:32] == '0 && free_valid[1] && free_slot[1] == SlotWidth'(32), "client clear");
+    check(slot_valid[63:32] == '0, "client clear");
+    // Free slots follow the valid bits one cycle later
+    @(posedge clk);
+    check(free_valid[1] && free_slot[1] == SlotWidth'(32), "free slot after the client clear");
     check(slot_valid[31:0] == valid_low && valid_low != '0, "client 0 keeps its tracks");
     pulse_out_start(1, 64'h9_0000, 32);
     write_rows(1, 32, 0);
@@ -620,6 +623,8 @@ module tb_track #(
     pulse_commit(1, 32, 47, 48, 63);
     check(slot_valid[63:32] == '0, $sformatf("valid bits %h after the commit", slot_valid[63:32]));
     check(slot_valid[31:0] == valid_low, "valid bits of client 0 kept over the commit");
+    // and a new partition two cycles later
+    repeat (2) @(posedge clk);
     check(free_valid[1] && free_slot[1] == SlotWidth'(48), "free slot in the new range");
 
     // CLIENT CLEAR WITH A RECORD ON THE BUS AND ONE QUEUED
