@@ -68,16 +68,40 @@ module ovf_gate
   localparam logic [RowWidth-1:0] RowPredict = RowWidth'(RecRHat / 4);
   localparam logic [RowWidth-1:0] RowWindow  = RowWidth'(RecWinLo / 4);
   localparam logic [RowWidth-1:0] RowNear    = RowWidth'(RecNearDet / 4);
+  localparam logic [RowWidth-1:0] RowAddr    = RowWidth'(RecListAddr / 4);
+  localparam logic [RowWidth-1:0] RowList    = RowWidth'(RecListFar / 4);
   localparam logic [3:0] MaskCursor = 4'b1000;
   localparam logic [3:0] MaskNear   = 4'b0011;
+  localparam logic [3:0] MaskAddr   = 4'b1000;
+  localparam logic [3:0] MaskAll    = 4'b1111;
   localparam logic [3:0] MaskMatch  = 4'b1100;
+  localparam int unsigned ReadCountWidth = 3;
 
-  typedef enum logic [3:0] {
+  // Near list layout in the free scratch words, which fixes the list at five
+  // entries. Distances 0 and 1 sit beside the nearest in row 13, addresses 0
+  // to 2 and the overflow flag in word 59, distances 2 to 4 in words 60 to 62,
+  // addresses 3 and 4 and the window blocks in word 63.
+  localparam int unsigned HeadEntries = 3;
+  localparam int unsigned MoreBit     = HeadEntries * DetWidth;
+  localparam int unsigned SpanLsb     = (ListSize - HeadEntries) * DetWidth;
+  localparam int unsigned Blocks     = Detections / FenceStride;
+  localparam int unsigned BlockShift = $clog2(FenceStride);
+  localparam int unsigned BlockBits  = $clog2(Blocks);
+
+  typedef enum logic [4:0] {
     GateIdle,
     GateRead,
+    GateListCheck,
+    GateReportRead,
+    GateReportCheck,
+    GateReportWrite,
+    GateBound,
+    GateStart,
     GateScan,
     GateWriteCursor,
     GateWriteNear,
+    GateWriteAddr,
+    GateWriteList,
     GateDetRead,
     GateDetWait,
     GateWriteMatch,
@@ -92,15 +116,20 @@ module ovf_gate
   /* verilator lint_off UNUSEDSIGNAL */
   ovf_step_req_t          step_q;      // UPDATE flags are not needed here
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0]             reads_total;
-  logic [1:0]             reads_issued_q;
-  logic [1:0]             reads_back_q;
+  logic [ReadCountWidth-1:0] reads_total;
+  logic [ReadCountWidth-1:0] reads_issued_q;
+  logic [ReadCountWidth-1:0] reads_back_q;
   f32_t [2:0]             h_q;
   f32_t                   lo_q;
   f32_t                   hi_q;
   logic [DetWidth-1:0]    cursor_q;
   logic [31:0]            near_det_q;
   f32_t                   near_dist_q;
+  ovf_near_list_t         list_q;
+  ovf_span_t              span_q;
+  logic                   walk_q;        // this step takes its candidate from the list
+  logic [ListCountWidth-1:0] check_q;
+  logic [BlockBits-1:0]   block_q;
   ovf_det_t               det_q;
   logic                   matched_q;
   logic [$clog2(ResidualLatency+1)-1:0] timer_q;
@@ -127,21 +156,29 @@ module ovf_gate
   // Rows read per step kind, in issue order
   always_comb begin
     case (step_q.kind)
-      StepGate:   reads_total = 2'd3;
-      StepUpdate: reads_total = 2'd2;
-      StepPick:   reads_total = 2'd1;
-      default:    reads_total = 2'd0;
+      StepGate:   reads_total = ReadCountWidth'(5);
+      StepUpdate: reads_total = ReadCountWidth'(2);
+      StepPick:   reads_total = ReadCountWidth'(1);
+      default:    reads_total = '0;
     endcase
   end
 
-  function automatic logic [RowWidth-1:0] read_row(ovf_step_e kind, logic [1:0] index);
+  function automatic logic [RowWidth-1:0] read_row(ovf_step_e kind,
+                                                   logic [ReadCountWidth-1:0] index);
     logic [RowWidth-1:0] row;
-    if (kind == StepPick || index == 2'd2 || (kind == StepUpdate && index == 2'd1)) begin
+    if (kind == StepPick) begin
       row = RowNear;
-    end else if (index == 2'd0) begin
+    end else if (index == '0) begin
       row = RowPredict;
+    end else if (kind == StepUpdate) begin
+      row = RowNear;
     end else begin
-      row = RowWindow;
+      case (index)
+        ReadCountWidth'(1): row = RowWindow;
+        ReadCountWidth'(2): row = RowNear;
+        ReadCountWidth'(3): row = RowAddr;
+        default:            row = RowList;
+      endcase
     end
     return row;
   endfunction
@@ -153,6 +190,8 @@ module ovf_gate
   logic [DetWidth-1:0]  scan_cursor;
   logic [31:0]          scan_near_det;
   f32_t                 scan_near_dist;
+  ovf_near_list_t       scan_list;
+  ovf_span_t            scan_span;
   logic                 scan_rd_en;
   logic [DetWidth-1:0]  scan_rd_addr;
   logic [DetWidth-1:0]  scan_ret_addr;
@@ -165,6 +204,9 @@ module ovf_gate
   logic [NumLanes-1:0]  scan_batch_mask;
   logic                 scan_batch_last;
   ovf_best_t            best_rdata;
+  logic                 best_wr;
+  logic [DetWidth-1:0]  best_wr_addr;
+  ovf_best_t            best_wr_data;
   logic                 ret_matched;
   logic                 ret_fresh;
 
@@ -176,7 +218,6 @@ module ovf_gate
   logic [DetAddrBits-1:0] wr_index;
 
   assign ret_index   = scan_ret_addr[DetAddrBits-1:0];
-  assign wr_index    = scan_wr_addr[DetAddrBits-1:0];
   assign ret_matched = det_matched_q[client][ret_index];
   assign ret_fresh   = det_fresh_q[client][ret_index];
 
@@ -185,7 +226,7 @@ module ovf_gate
     logic [2*(DetWidth-DetAddrBits)-1:0] unused_upper;
 
     assign unused_upper = {scan_ret_addr[DetWidth-1:DetAddrBits],
-                           scan_wr_addr[DetWidth-1:DetAddrBits]};
+                           best_wr_addr[DetWidth-1:DetAddrBits]};
   end
 
   ovf_gate_scan u_scan (
@@ -201,6 +242,8 @@ module ovf_gate
     .cursor_i        (cursor_q),
     .near_det_i      (near_det_q),
     .near_dist_i     (near_dist_q),
+    .list_i          (list_q),
+    .span_i          (span_q),
     .gamma_i         (frame_ctx_i[client].params.gamma),
     .stored_i        (det_stored_i[client]),
     .fences_i        (fences_i[client]),
@@ -210,6 +253,8 @@ module ovf_gate
     .cursor_o        (scan_cursor),
     .near_det_o      (scan_near_det),
     .near_dist_o     (scan_near_dist),
+    .list_o          (scan_list),
+    .span_o          (scan_span),
     .rd_en_o         (scan_rd_en),
     .rd_addr_o       (scan_rd_addr),
     .ret_addr_o      (scan_ret_addr),
@@ -230,6 +275,16 @@ module ovf_gate
     .dist_i          (dist_i)
   );
 
+  // NEAR LIST
+  ovf_near_t              check_entry;
+  logic                   check_matched;
+  logic                   check_last;
+  logic [Tracks-1:0]      list_valid_q;   // the slot scanned its window in this association
+
+  assign check_entry   = list_q.entry[check_q];
+  assign check_matched = det_matched_q[client][check_entry.addr[DetAddrBits-1:0]];
+  assign check_last    = !(check_q + 1'b1 < list_q.count);
+
   // DETECTION AND ASSOCIATION READS
   logic                fsm_det_rd;
   logic [DetWidth-1:0] fsm_det_addr;
@@ -237,12 +292,22 @@ module ovf_gate
   logic [DetWidth-1:0] det_addr;
   logic                near_ok;
   logic                pick_match;
+  logic                pick_barred;
 
-  assign fsm_det_rd   = (state_q == GateDetRead) && (step_q.kind != StepPick || near_ok);
-  assign fsm_det_addr = (step_q.kind == StepBirth) ? step_q.det : near_det_q[DetWidth-1:0];
-  assign det_rd       = scan_rd_en || fsm_det_rd;
-  assign det_addr     = scan_rd_en ? scan_rd_addr : fsm_det_addr;
-  assign near_ok      = (near_det_q != NoDetection) && (near_det_q < 32'(det_stored_i[client]));
+  always_comb begin
+    fsm_det_rd   = (state_q == GateDetRead) && (step_q.kind != StepPick || near_ok);
+    fsm_det_addr = near_det_q[DetWidth-1:0];
+    if (state_q == GateReportRead) begin
+      fsm_det_rd   = !check_matched;
+      fsm_det_addr = check_entry.addr;
+    end else if (step_q.kind == StepBirth) begin
+      fsm_det_addr = step_q.det;
+    end
+  end
+
+  assign det_rd   = scan_rd_en || fsm_det_rd;
+  assign det_addr = scan_rd_en ? scan_rd_addr : fsm_det_addr;
+  assign near_ok  = (near_det_q != NoDetection) && (near_det_q < 32'(det_stored_i[client]));
 
   assign det_rd_addr_o = det_addr;
   always_comb begin
@@ -250,14 +315,22 @@ module ovf_gate
     det_rd_en_o[client] = det_rd;
   end
 
+  // Best pair writes of the scan and of the list report
+  assign best_wr      = scan_wr_en || (state_q == GateReportWrite);
+  assign best_wr_addr = scan_wr_en ? scan_wr_addr : check_entry.addr;
+  assign best_wr_data = scan_wr_en ? scan_wr_data
+                                   : '{distance: check_entry.distance, slot: step_q.slot,
+                                       round: step_q.round};
+  assign wr_index     = best_wr_addr[DetAddrBits-1:0];
+
   logic [BestWidth-1:0] best_rdata_client [Clients];
 
   for (genvar c = 0; c < Clients; c++) begin : g_assoc
     logic                   ram_req;
     logic [DetAddrBits-1:0] ram_addr;
 
-    assign ram_req  = (client == ClientBits'(c)) && (det_rd || scan_wr_en);
-    assign ram_addr = scan_wr_en ? wr_index : det_addr[DetAddrBits-1:0];
+    assign ram_req  = (client == ClientBits'(c)) && (det_rd || best_wr);
+    assign ram_addr = best_wr ? wr_index : det_addr[DetAddrBits-1:0];
 
     ovf_sram_1p #(
       .Depth (Detections),
@@ -265,9 +338,9 @@ module ovf_gate
     ) u_best (
       .clk_i   (clk_i),
       .req_i   (ram_req),
-      .we_i    (scan_wr_en),
+      .we_i    (best_wr),
       .addr_i  (ram_addr),
-      .wdata_i (scan_wr_data),
+      .wdata_i (best_wr_data),
       .wmask_i ('1),
       .rdata_o (best_rdata_client[c])
     );
@@ -275,7 +348,73 @@ module ovf_gate
 
   assign best_rdata = ovf_best_t'(best_rdata_client[client]);
   assign pick_match = near_ok && det_fresh_q[client][near_det_q[DetAddrBits-1:0]]
-                    && (best_rdata.round == step_q.round) && (best_rdata.slot == step_q.slot);
+                    && (best_rdata.round == step_q.round) && (best_rdata.slot == step_q.slot)
+                    && !pick_barred;
+
+  // A list entry is reported as a scan would report it
+  logic report_improves;
+  logic report_fresh;
+
+  assign report_fresh    = det_fresh_q[client][check_entry.addr[DetAddrBits-1:0]]
+                         && (best_rdata.round == step_q.round);
+  assign report_improves = !report_fresh || f32_lt(check_entry.distance, best_rdata.distance)
+                         || (!f32_lt(best_rdata.distance, check_entry.distance)
+                             && step_q.slot < best_rdata.slot);
+
+  // BLOCK BOUNDS
+  // A list that overflowed leaves the pairs past its last entry unreported.
+  // They are no smaller than that entry, so the list step records the last
+  // distance and its slot on every 32-entry block its window touches, and a
+  // PICK whose pair is larger than the bound of its detection's block waits
+  // for a later round. The smallest remaining pair is never barred, so every
+  // round still matches at least one pair.
+  ovf_best_t            bound_q       [Clients][Blocks];
+  logic [Blocks-1:0]    bound_valid_q [Clients];
+  ovf_best_t            bound_key;
+  ovf_best_t            bound_old;
+  logic                 bound_improves;
+  ovf_best_t            pick_bound;
+  logic [BlockBits-1:0] pick_block;
+  logic [BlockBits-1:0] span_first_block;
+  logic [BlockBits-1:0] span_last_block;
+
+  assign bound_key = '{distance: list_q.entry[ListSize-1].distance, slot: step_q.slot,
+                       round: step_q.round};
+  assign bound_old = bound_q[client][block_q];
+  assign bound_improves = !(bound_valid_q[client][block_q] && bound_old.round == step_q.round)
+                        || f32_lt(bound_key.distance, bound_old.distance)
+                        || (!f32_lt(bound_old.distance, bound_key.distance)
+                            && bound_key.slot < bound_old.slot);
+
+  assign span_first_block = span_q.first[BlockBits-1:0];
+  assign span_last_block  = span_q.last[BlockBits-1:0];
+
+  // Blocks stay below Blocks, so these bits are zero in small builds
+  if (BlockBits < BlockWidth) begin : g_upper_block
+    logic [2*(BlockWidth-BlockBits)-1:0] unused_block;
+
+    assign unused_block = {span_q.first[BlockWidth-1:BlockBits], span_q.last[BlockWidth-1:BlockBits]};
+  end
+  assign pick_block       = near_det_q[DetAddrBits-1:BlockShift];
+  assign pick_bound       = bound_q[client][pick_block];
+  assign pick_barred      = bound_valid_q[client][pick_block] && (pick_bound.round == step_q.round)
+                          && (f32_lt(pick_bound.distance, near_dist_q)
+                              || (!f32_lt(near_dist_q, pick_bound.distance)
+                                  && pick_bound.slot < step_q.slot));
+
+  for (genvar c = 0; c < Clients; c++) begin : g_bound
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bound_q[c]       <= '{default: '0};
+        bound_valid_q[c] <= '0;
+      end else if (assoc_start_i[c] || client_clear_i[c]) begin
+        bound_valid_q[c] <= '0;
+      end else if (state_q == GateBound && client == ClientBits'(c) && bound_improves) begin
+        bound_q[c][block_q]       <= bound_key;
+        bound_valid_q[c][block_q] <= 1'b1;
+      end
+    end
+  end
 
   // TRACK PORT
   always_comb begin
@@ -297,15 +436,40 @@ module ovf_gate
         trk_req_o.row               = RowWindow;
         trk_req_o.write             = 1'b1;
         trk_req_o.word_mask         = MaskCursor;
-        trk_req_o.wdata[3*WordWidth+:WordWidth] = 32'(scan_cursor);
+        trk_req_o.wdata[3*WordWidth+:WordWidth] = 32'(cursor_q);
       end
       GateWriteNear: begin
         trk_valid_o                 = 1'b1;
         trk_req_o.row               = RowNear;
         trk_req_o.write             = 1'b1;
-        trk_req_o.word_mask         = MaskNear;
-        trk_req_o.wdata[0+:WordWidth]         = scan_near_det;
-        trk_req_o.wdata[WordWidth+:WordWidth] = scan_near_dist;
+        trk_req_o.word_mask         = walk_q ? MaskNear : MaskAll;
+        trk_req_o.wdata[0+:WordWidth]           = near_det_q;
+        trk_req_o.wdata[WordWidth+:WordWidth]   = near_dist_q;
+        trk_req_o.wdata[2*WordWidth+:WordWidth] = list_q.entry[0].distance;
+        trk_req_o.wdata[3*WordWidth+:WordWidth] = list_q.entry[1].distance;
+      end
+      GateWriteAddr: begin
+        trk_valid_o                 = 1'b1;
+        trk_req_o.row               = RowAddr;
+        trk_req_o.write             = 1'b1;
+        trk_req_o.word_mask         = MaskAddr;
+        for (int e = 0; e < HeadEntries; e++) begin
+          trk_req_o.wdata[3*WordWidth+DetWidth*e+:DetWidth] = list_q.entry[e].addr;
+        end
+        trk_req_o.wdata[3*WordWidth+MoreBit] = list_q.more;
+      end
+      GateWriteList: begin
+        trk_valid_o                 = 1'b1;
+        trk_req_o.row               = RowList;
+        trk_req_o.write             = 1'b1;
+        trk_req_o.word_mask         = MaskAll;
+        for (int e = HeadEntries - 1; e < ListSize; e++) begin
+          trk_req_o.wdata[WordWidth*(e-HeadEntries+1)+:WordWidth] = list_q.entry[e].distance;
+        end
+        for (int e = HeadEntries; e < ListSize; e++) begin
+          trk_req_o.wdata[3*WordWidth+DetWidth*(e-HeadEntries)+:DetWidth] = list_q.entry[e].addr;
+        end
+        trk_req_o.wdata[3*WordWidth+SpanLsb+:$bits(ovf_span_t)] = span_q;
       end
       GateWriteMatch: begin
         trk_valid_o                 = 1'b1;
@@ -320,8 +484,7 @@ module ovf_gate
   end
 
   // STEP SEQUENCE
-  assign scan_start = (state_q == GateRead) && (step_q.kind == StepGate)
-                    && (reads_back_q == reads_total);
+  assign scan_start = state_q == GateStart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,6 +498,11 @@ module ovf_gate
       cursor_q       <= '0;
       near_det_q     <= NoDetection;
       near_dist_q    <= F32PosInf;
+      list_q         <= '0;
+      span_q         <= '0;
+      walk_q         <= 1'b0;
+      check_q        <= '0;
+      block_q        <= '0;
       det_q          <= '0;
       matched_q      <= 1'b0;
       timer_q        <= '0;
@@ -357,9 +525,26 @@ module ovf_gate
             hi_q     <= trk_rdata_i[WordWidth+:WordWidth];
             cursor_q <= trk_rdata_i[3*WordWidth+:DetWidth];
           end
+          RowAddr: begin
+            for (int e = 0; e < HeadEntries; e++) begin
+              list_q.entry[e].addr <= trk_rdata_i[3*WordWidth+DetWidth*e+:DetWidth];
+            end
+            list_q.more <= trk_rdata_i[3*WordWidth+MoreBit];
+          end
+          RowList: begin
+            for (int e = HeadEntries - 1; e < ListSize; e++) begin
+              list_q.entry[e].distance <= trk_rdata_i[WordWidth*(e-HeadEntries+1)+:WordWidth];
+            end
+            for (int e = HeadEntries; e < ListSize; e++) begin
+              list_q.entry[e].addr <= trk_rdata_i[3*WordWidth+DetWidth*(e-HeadEntries)+:DetWidth];
+            end
+            span_q <= trk_rdata_i[3*WordWidth+SpanLsb+:$bits(ovf_span_t)];
+          end
           default: begin
-            near_det_q  <= trk_rdata_i[0+:WordWidth];
-            near_dist_q <= trk_rdata_i[WordWidth+:WordWidth];
+            near_det_q    <= trk_rdata_i[0+:WordWidth];
+            near_dist_q   <= trk_rdata_i[WordWidth+:WordWidth];
+            list_q.entry[0].distance <= trk_rdata_i[2*WordWidth+:WordWidth];
+            list_q.entry[1].distance <= trk_rdata_i[3*WordWidth+:WordWidth];
           end
         endcase
       end
@@ -381,15 +566,96 @@ module ovf_gate
             reads_issued_q <= reads_issued_q + 1'b1;
           end
           if (reads_back_q == reads_total) begin
-            state_q <= (step_q.kind == StepGate) ? GateScan : GateDetRead;
+            check_q      <= '0;
+            walk_q       <= 1'b0;
+            list_q.count <= near_list_count(list_q);
+            if (step_q.kind != StepGate) begin
+              state_q <= GateDetRead;
+            end else if (step_q.first && list_valid_q[slot]) begin
+              state_q <= GateListCheck;
+            end else begin
+              state_q <= GateStart;
+            end
           end
+        end
+
+        // Later rounds take the first unmatched list entry without engine
+        // work. An exhausted list that overflowed rescans the window, one
+        // that did not has no candidate left.
+        GateListCheck: begin
+          if (check_q < list_q.count && !check_matched) begin
+            near_det_q  <= 32'(check_entry.addr);
+            near_dist_q <= check_entry.distance;
+            walk_q      <= 1'b1;
+            rsp_q.hit   <= 1'b1;
+            state_q     <= GateReportRead;
+          end else if (!check_last) begin
+            check_q <= check_q + 1'b1;
+          end else if (list_q.more) begin
+            state_q <= GateStart;
+          end else begin
+            near_det_q  <= NoDetection;
+            near_dist_q <= F32PosInf;
+            state_q     <= GateWriteNear;
+          end
+        end
+
+        // Matched entries are skipped, the others read their best pair
+        GateReportRead: begin
+          if (!check_matched) begin
+            state_q <= GateReportCheck;
+          end else if (!check_last) begin
+            check_q <= check_q + 1'b1;
+          end else begin
+            block_q <= span_first_block;
+            state_q <= (list_q.more && span_q.valid) ? GateBound : GateWriteNear;
+          end
+        end
+
+        GateReportCheck: begin
+          if (report_improves) begin
+            state_q <= GateReportWrite;
+          end else if (!check_last) begin
+            check_q <= check_q + 1'b1;
+            state_q <= GateReportRead;
+          end else begin
+            block_q <= span_first_block;
+            state_q <= (list_q.more && span_q.valid) ? GateBound : GateWriteNear;
+          end
+        end
+
+        GateReportWrite: begin
+          if (!check_last) begin
+            check_q <= check_q + 1'b1;
+            state_q <= GateReportRead;
+          end else begin
+            block_q <= span_first_block;
+            state_q <= (list_q.more && span_q.valid) ? GateBound : GateWriteNear;
+          end
+        end
+
+        GateBound: begin
+          if (block_q == span_last_block) begin
+            state_q <= GateWriteNear;
+          end else begin
+            block_q <= block_q + 1'b1;
+          end
+        end
+
+        GateStart: begin
+          state_q <= GateScan;
         end
 
         GateScan: begin
           if (scan_done) begin
-            rsp_q.more <= scan_more;
-            rsp_q.hit  <= scan_hit;
-            state_q    <= scan_more ? GateWriteCursor : GateWriteNear;
+            rsp_q.more  <= scan_more;
+            rsp_q.hit   <= scan_hit;
+            cursor_q    <= scan_cursor;
+            near_det_q  <= scan_near_det;
+            near_dist_q <= scan_near_dist;
+            list_q      <= scan_list;
+            span_q      <= scan_span;
+            state_q     <= scan_more ? GateWriteCursor : GateWriteNear;
           end
         end
 
@@ -400,6 +666,18 @@ module ovf_gate
         end
 
         GateWriteNear: begin
+          if (trk_ready_i) begin
+            state_q <= walk_q ? GateDone : GateWriteAddr;
+          end
+        end
+
+        GateWriteAddr: begin
+          if (trk_ready_i) begin
+            state_q <= GateWriteList;
+          end
+        end
+
+        GateWriteList: begin
           if (trk_ready_i) begin
             state_q <= GateDone;
           end
@@ -506,7 +784,7 @@ module ovf_gate
         det_matched_q[c] <= '0;
         det_fresh_q[c]   <= '0;
       end else if (client == ClientBits'(c)) begin
-        if (scan_wr_en) begin
+        if (best_wr) begin
           det_fresh_q[c][wr_index] <= 1'b1;
         end
         if (pick_end) begin
@@ -595,6 +873,25 @@ module ovf_gate
     end
   end
 
+  // A list holds the K nearest once a scan of this association has ended
+  logic scan_end;
+
+  assign scan_end = (state_q == GateDone) && (step_q.kind == StepGate) && !walk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < Tracks; s++) begin
+        if ((predict_end && predict_slot == SlotBits'(s)) || assoc_mask[s] || clear_mask[s]) begin
+          list_valid_q[s] <= 1'b0;
+        end else if (scan_end && slot == SlotBits'(s)) begin
+          list_valid_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign slot_live_o       = live_q;
   assign slot_matched_o    = matched_slot_q;
   assign slot_npd_o        = npd_q;
@@ -623,7 +920,7 @@ module ovf_gate
 
   a_start_when_idle: assert property (step_start_i && takes_part |-> state_q == GateIdle);
   a_rvalid_expected: assert property (trk_rvalid_i |-> state_q == GateRead && reads_back_q < reads_issued_q);
-  a_no_det_read_and_write: assert property (!(scan_wr_en && det_rd));
+  a_no_det_read_and_write: assert property (!(best_wr && det_rd));
   a_one_det_reader: assert property (!(scan_rd_en && fsm_det_rd));
   a_batch_held: assert property (batch_valid_o && !batch_ack_i |=> batch_valid_o);
   a_pick_det_unmatched: assert property (state_q == GateDetWait && step_q.kind == StepPick && pick_match
@@ -634,6 +931,14 @@ module ovf_gate
   a_write_in_buffer: assert property (scan_wr_en |-> 32'(scan_wr_addr) < Detections);
   a_client_in_range: assert property (state_q != GateIdle |-> 32'(step_q.client) < Clients);
   a_slot_in_range: assert property (state_q != GateIdle |-> 32'(step_q.slot) < Tracks);
+  a_list_check_gate: assert property (state_q == GateListCheck |-> step_q.kind == StepGate && step_q.first);
+  a_walk_has_near: assert property (walk_q && state_q == GateWriteNear |-> near_det_q != NoDetection);
+  a_walk_no_scan: assert property (walk_q |-> state_q != GateStart && state_q != GateScan);
+  a_report_in_list: assert property (state_q == GateReportRead |-> check_q < list_q.count);
+  a_bound_in_span: assert property (state_q == GateBound |-> span_q.valid && list_q.more
+                                    && block_q >= span_first_block && block_q <= span_last_block);
+  a_bound_passes: assert property (state_q == GateBound |-> f32_le(bound_key.distance,
+                                                                frame_ctx_i[client].params.gamma));
 `endif
 
 endmodule

@@ -12,6 +12,54 @@ package ovf_gate_pkg;
     logic [RoundWidth-1:0] round;
   } ovf_best_t;
 
+  // Nearest passing candidates of a track, kept in its scratch between rounds
+  localparam int unsigned ListSize       = 5;
+  localparam int unsigned ListCountWidth = $clog2(ListSize + 1);
+
+  typedef struct packed {
+    f32_t                distance;
+    logic [DetWidth-1:0] addr;
+  } ovf_near_t;
+
+  typedef struct packed {
+    ovf_near_t [ListSize-1:0] entry;   // entry 0 is the nearest
+    logic [ListCountWidth-1:0] count;
+    logic                      more;    // passing candidates fell off the end
+  } ovf_near_list_t;
+
+  // Blocks of FenceStride buffer entries that hold the window
+  localparam int unsigned BlockWidth = $clog2(FencesPerClient);
+
+  typedef struct packed {
+    logic                  valid;
+    logic [BlockWidth-1:0] last;
+    logic [BlockWidth-1:0] first;
+  } ovf_span_t;
+
+  // Unused entries hold +inf, which no passing distance reaches
+  function automatic ovf_near_list_t near_list_empty();
+    ovf_near_list_t list;
+    list = '0;
+    for (int e = 0; e < ListSize; e++) begin
+      list.entry[e].distance = F32PosInf;
+    end
+    return list;
+  endfunction
+
+  // Only the distances decide the count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ListCountWidth-1:0] near_list_count(ovf_near_list_t list);
+    logic [ListCountWidth-1:0] count;
+    count = '0;
+    for (int e = 0; e < ListSize; e++) begin
+      if (list.entry[e].distance != F32PosInf) begin
+        count = ListCountWidth'(e + 1);
+      end
+    end
+    return count;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Only some bits of the operand decide these two tests
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic f32_is_nan(f32_t value);
@@ -40,6 +88,12 @@ package ovf_gate_pkg;
 
   function automatic logic f32_le(f32_t a, f32_t b);
     return !f32_lt(b, a);
+  endfunction
+
+  // Order of the near list, by distance and then buffer address
+  function automatic logic near_lt(ovf_near_t a, ovf_near_t b);
+    return f32_lt(a.distance, b.distance)
+        || (!f32_lt(b.distance, a.distance) && a.addr < b.addr);
   endfunction
 
 endpackage

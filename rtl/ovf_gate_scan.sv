@@ -18,6 +18,8 @@ module ovf_gate_scan
   input  logic [      DetWidth-1:0] cursor_i,
   input  logic [              31:0] near_det_i,
   input  f32_t                      near_dist_i,
+  input  ovf_near_list_t            list_i,
+  input  ovf_span_t                 span_i,
   input  f32_t                      gamma_i,
   input  logic [ DetCountWidth-1:0] stored_i,
   input  f32_t                      fences_i        [FencesPerClient],
@@ -27,6 +29,8 @@ module ovf_gate_scan
   output logic [      DetWidth-1:0] cursor_o,
   output logic [              31:0] near_det_o,
   output f32_t                      near_dist_o,
+  output ovf_near_list_t            list_o,
+  output ovf_span_t                 span_o,
   output logic                      rd_en_o,
   output logic [      DetWidth-1:0] rd_addr_o,
   output logic [      DetWidth-1:0] ret_addr_o,
@@ -90,6 +94,8 @@ module ovf_gate_scan
   f32_t                      hi_q;
   f32_t                      gamma_q;
   logic [      DetWidth-1:0] cursor_in_q;
+  ovf_near_list_t            list_q;
+  ovf_span_t                 span_q;
 
   // FENCE SEARCH
   logic [FencesPerClient-1:0] fence_below;
@@ -189,6 +195,7 @@ module ovf_gate_scan
       more_q       <= 1'b0;
       cursor_q     <= '0;
       examined_q   <= '0;
+      span_q       <= '0;
     end else begin
       inflight_q <= issue;
       if (issue) begin
@@ -211,6 +218,7 @@ module ovf_gate_scan
             stop_q      <= 1'b0;
             more_q      <= 1'b0;
             examined_q  <= '0;
+            span_q      <= first_i ? '0 : span_i;
           end
         end
 
@@ -236,6 +244,11 @@ module ovf_gate_scan
             end else begin
               examined_q <= examined_q + 1'b1;
               cursor_q   <= ret_addr_q + 1'b1;
+              span_q.last <= BlockWidth'(ret_addr_q >> $clog2(FenceStride));
+              if (!span_q.valid) begin
+                span_q.valid <= 1'b1;
+                span_q.first <= BlockWidth'(ret_addr_q >> $clog2(FenceStride));
+              end
             end
           end else if (!inflight_q && !issue && issue_addr_q >= stored_i) begin
             stop_q <= 1'b1;
@@ -362,6 +375,33 @@ module ovf_gate_scan
     end
   end
 
+  // Sorted insert into the near list. Candidates arrive in buffer order, so
+  // a tie in distance keeps the earlier entry ahead.
+  function automatic ovf_near_list_t list_insert(ovf_near_list_t list, ovf_near_t key);
+    ovf_near_list_t            result;
+    logic [ListCountWidth-1:0] position;
+    result   = list;
+    position = '0;
+    for (int e = 0; e < ListSize; e++) begin
+      if (ListCountWidth'(e) < list.count && !near_lt(key, list.entry[e])) begin
+        position = ListCountWidth'(e + 1);
+      end
+    end
+    if (list.count == ListCountWidth'(ListSize)) begin
+      result.more = 1'b1;
+    end else begin
+      result.count = list.count + 1'b1;
+    end
+    for (int e = 0; e < ListSize; e++) begin
+      if (ListCountWidth'(e) == position) begin
+        result.entry[e] = key;
+      end else if (ListCountWidth'(e) > position) begin
+        result.entry[e] = list.entry[e-1];
+      end
+    end
+    return result;
+  endfunction
+
   // DISTANCES
   logic [NumLanes-1:0] arrive_pass;
 
@@ -415,6 +455,7 @@ module ovf_gate_scan
       queue_count_q   <= '0;
       near_det_q      <= NoNear;
       near_dist_q     <= F32PosInf;
+      list_q          <= '0;
       wr_q            <= 1'b0;
       wr_addr_q       <= '0;
       wr_data_q       <= '0;
@@ -446,6 +487,7 @@ module ovf_gate_scan
           near_det_q  <= 32'(pick.addr);
           near_dist_q <= pick_dist;
         end
+        list_q <= list_insert(list_q, '{distance: pick_dist, addr: pick.addr});
       end
 
       if (queue_pop) begin
@@ -462,6 +504,7 @@ module ovf_gate_scan
       if (start_i) begin
         near_det_q  <= first_i ? NoNear : near_det_i;
         near_dist_q <= first_i ? F32PosInf : near_dist_i;
+        list_q      <= first_i ? near_list_empty() : list_i;
       end
     end
   end
@@ -479,6 +522,8 @@ module ovf_gate_scan
   assign cursor_o    = cursor_q;
   assign near_det_o  = near_det_q;
   assign near_dist_o = near_dist_q;
+  assign list_o      = list_q;
+  assign span_o      = span_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -493,6 +538,8 @@ module ovf_gate_scan
   a_no_res_while_batch: assert property (batch_valid_o |-> !res_req_valid_o);
   a_examined_bound: assert property (examined_q <= ExaminedWidth'(MaxExamined));
   a_write_passes: assert property (wr_q |-> f32_le(wr_data_q.distance, gamma_q));
+  a_list_count: assert property (32'(list_q.count) <= ListSize);
+  a_list_full: assert property (list_q.more |-> 32'(list_q.count) == ListSize);
 `endif
 
 endmodule

@@ -325,9 +325,13 @@ package ovf_pkg;
     RecCursor    = 6'd51,  // next buffer address of the window scan
     RecNearDet   = 6'd52,  // nearest passing detection (buffer address)
     RecNearDist  = 6'd53,
+    RecListNear  = 6'd54,  // near list distances 0 and 1 at 54 and 55
     RecM21       = 6'd56,  // off-diagonal terms of the inverse factor, read by GATE
     RecM31       = 6'd57,
-    RecM32       = 6'd58
+    RecM32       = 6'd58,
+    RecListAddr  = 6'd59,  // near list addresses 0 to 2 and overflow flag
+    RecListFar   = 6'd60,  // near list distances 2 to 4 at 60 to 62
+    RecListTail  = 6'd63   // near list addresses 3 and 4 and window blocks
   } ovf_rec_word_e;
 
   typedef enum logic [1:0] {

@@ -387,6 +387,8 @@ module tb_gate #(
   // Rounds of GATE and PICK as the frame control runs them
   int gate_steps_of [Tracks];
   int reads_of [Tracks];
+  int late_batches_of [Tracks];   // batches of GATE steps after the first round
+  int late_gates;
 
   task automatic associate(input int client, output int rounds);
     ovf_gate_rsp_t rsp;
@@ -400,11 +402,16 @@ module tb_gate #(
         if (slot_live[slot]) begin
           automatic bit first = 1'b1;
           automatic int reads_before = det_reads[client];
+          automatic int batches_before = batches_seen;
           do begin
             run_step(client, StepGate, slot, rounds, first, 1'b0, 0, rsp);
             gate_steps_of[slot]++;
             first = 1'b0;
           end while (rsp.more);
+          if (rounds != 0) begin
+            late_batches_of[slot] += batches_seen - batches_before;
+            late_gates++;
+          end
           if (rounds == 0) reads_of[slot] = det_reads[client] - reads_before;
         end
       end
@@ -588,6 +595,143 @@ module tb_gate #(
     pair_dist[63][4] = 1.0;
   endtask
 
+  // NEAR LIST SCENES OF CLIENT 0
+  // Each scene clears the client and starts again with its own tracks and
+  // detections, gamma 16.
+  task automatic new_scene();
+    pulse_client_clear(0);
+    @(posedge clk);
+    for (int k = 0; k < track_list[0].size(); k++) pair_dist.delete(track_list[0][k]);
+    track_list[0].delete();
+    det_range[0].delete();
+    foreach (late_batches_of[s]) late_batches_of[s] = 0;
+    late_gates = 0;
+  endtask
+
+  task automatic run_scene(output int rounds);
+    load_list(0);
+    predict(0);
+    associate(0, rounds);
+    greedy(0);
+    check_pairs(0);
+  endtask
+
+  // A track whose list overflowed still bars a farther track from the
+  // detections past its list until it has its own match. Detections 0 to K-2
+  // are taken in the first round by their own tracks.
+  task automatic scene_bar();
+    localparam int K = ovf_gate_pkg::ListSize;
+    localparam int E = K - 1;       // list indices of e, n, d
+    localparam int N = K;
+    localparam int D = K + 1;
+    localparam int U = K - 1;       // slots of u, t2, t1, t0
+    localparam int T2 = K;
+    localparam int T1 = K + 1;
+    localparam int T0 = K + 2;
+    int rounds;
+    new_scene();
+    for (int d = 0; d < K + 3; d++) det_range[0].push_back(10.0 + 0.25 * d);
+    for (int s = 0; s < K + 3; s++) set_track(0, s, 9.5, 13.0, 0, 0);
+    for (int k = 0; k < K - 1; k++) begin
+      pair_dist[k][k]  = 0.05;
+      pair_dist[T1][k] = 1.1 + 0.1 * k;
+    end
+    pair_dist[U][E]  = 0.1;
+    pair_dist[T2][E] = 0.2;
+    pair_dist[T2][N] = 0.5;
+    pair_dist[T1][N] = 1.0;
+    pair_dist[T1][D] = 1.8;
+    pair_dist[T0][D] = 3.0;
+    run_scene(rounds);
+    check(expect_det_of_slot[T2] == N && expect_det_of_slot[T1] == D && expect_det_of_slot[T0] == -1,
+          "reference of the barred track");
+    check(late_batches_of[T2] == 0 && late_batches_of[T0] == 0,
+          $sformatf("list tracks ran %0d and %0d batches after the first round",
+                    late_batches_of[T2], late_batches_of[T0]));
+    check(late_batches_of[T1] != 0, "the exhausted list with overflow did not rescan");
+    $display("barred track: %0d rounds, %0d later GATE passes", rounds, late_gates);
+  endtask
+
+  // Equal distances go to the lower slot, then to the lower list index
+  task automatic scene_ties();
+    localparam int K = ovf_gate_pkg::ListSize;
+    int rounds;
+    new_scene();
+    for (int d = 0; d < K + 3; d++) det_range[0].push_back(10.0 + 0.25 * d);
+    for (int s = 10; s <= 10 + K; s++) begin
+      set_track(0, s, 9.5, 13.0, 0, 0);
+      pair_dist[s][0] = 1.0;
+      for (int d = 1; d <= K + 1; d++) pair_dist[s][d] = 2.0;
+    end
+    run_scene(rounds);
+    for (int k = 0; k <= K; k++) begin
+      check(expect_det_of_slot[10 + k] == k, $sformatf("reference of the tie of slot %0d", 10 + k));
+    end
+    for (int k = 1; k < K; k++) begin
+      check(late_batches_of[10 + k] == 0,
+            $sformatf("slot %0d with unmatched list entries ran batches", 10 + k));
+    end
+    check(late_batches_of[10 + K] != 0, "the last tied track did not rescan");
+    check(rounds == K + 2, $sformatf("ties took %0d rounds", rounds));
+  endtask
+
+  // Exactly K passing candidates end without a rescan, K + 1 rescan. The
+  // first candidate of the larger list is inserted first and pushed out.
+  task automatic scene_list_size();
+    localparam int K = ovf_gate_pkg::ListSize;
+    localparam int P = 16;
+    localparam int Q = 17;
+    int rounds;
+    new_scene();
+    for (int k = 0; k < K; k++) det_range[0].push_back(20.0 + 0.5 * k);
+    for (int k = 0; k <= K; k++) det_range[0].push_back(30.0 + 0.5 * k);
+    det_range[0].push_back(40.0);
+    set_track(0, P, 19.5, 20.5 + 0.5 * K, 0, 0);
+    set_track(0, Q, 29.5, 30.5 + 0.5 * K, 0, 0);
+    pair_dist[Q][K] = 10.0;
+    for (int k = 0; k < K; k++) begin
+      pair_dist[P][k]         = 1.0 + real'((3 * k) % K);
+      pair_dist[Q][K + 1 + k] = 1.0 + real'((2 * k + 1) % K);
+      set_track(0, 18 + k, 19.5, 20.5 + 0.5 * K, 0, 0);
+      pair_dist[18 + k][k] = 0.1;
+      set_track(0, 18 + K + k, 29.5, 30.5 + 0.5 * K, 0, 0);
+      pair_dist[18 + K + k][K + 1 + k] = 0.1;
+    end
+    run_scene(rounds);
+    check(expect_det_of_slot[P] == -1 && expect_det_of_slot[Q] == K, "reference of the list sizes");
+    check(late_batches_of[P] == 0, "a list of exactly K entries rescanned");
+    check(late_batches_of[Q] != 0, "a list of K + 1 candidates did not rescan");
+    check(!slot_live[P], "track with its list taken stays live");
+  endtask
+
+  int random_rounds;
+  int random_late_gates;
+
+  task automatic scene_random();
+    int rounds;
+    new_scene();
+    for (int d = 0; d < 48; d++) det_range[0].push_back(10.0 + 0.5 * d);
+    for (int s = 0; s < 32; s++) begin
+      automatic int  first = (s % 8 == 0) ? $urandom_range(12) : $urandom_range(24);
+      automatic int  width = (s % 8 == 0) ? $urandom_range(47, 34) : $urandom_range(12, 4);
+      automatic int  last  = (first + width > 47) ? 47 : first + width;
+      automatic bit  npd   = $urandom_range(19) == 0;
+      automatic bit  below = !npd && $urandom_range(19) == 0;
+      set_track(0, s, 9.75 + 0.5 * first, 10.25 + 0.5 * last, npd, below);
+      for (int d = first; d <= last; d++) begin
+        automatic int pick = $urandom_range(9);
+        if (pick < 7) begin
+          pair_dist[s][d] = 0.5 * real'($urandom_range(12, 1));
+        end else if (pick == 7) begin
+          pair_dist[s][d] = 20.0;
+        end
+      end
+    end
+    run_scene(rounds);
+    random_rounds += rounds;
+    random_late_gates += late_gates;
+  endtask
+
   // TEST
   initial begin
     ovf_gate_rsp_t     rsp;
@@ -740,6 +884,16 @@ module tb_gate #(
     run_step(1, StepBirth, 50, 0, 1'b0, 1'b0, tail_first[1] + 1, rsp);
     check(birth_det.range == f32(36.0) && birth_det.index == DetWidth'(tail_first[1] + 1)
           && rsp.det_index == 32'(tail_first[1] + 1), "BIRTH detection of client 1");
+
+    // NEAR LIST
+    scene_bar();
+    scene_ties();
+    scene_list_size();
+    random_rounds     = 0;
+    random_late_gates = 0;
+    for (int i = 0; i < 16; i++) scene_random();
+    $display("16 random scenes: %0d rounds, %0d GATE passes after the first round",
+             random_rounds, random_late_gates);
 
     if (errors == 0) begin
       $display("TEST PASSED tb_gate");
