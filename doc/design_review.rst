@@ -126,8 +126,11 @@ rows R2-1 to R2-5.
        pair matches per round, and each loser rescans its window, so a legal
        frame takes about 251,000 cycles (558,000 with groups of 32).
      - high
-     - Not fixed. Deferred acceptance over stored distances would bound the
-       work; the rounds remain in this release.
+     - Partly fixed. Each track keeps its five nearest passing candidates in
+       its scratch, so a later round proposes from that list with no engine
+       work, and only a track whose list ran out rescans. Lower bounds per
+       block of 32 detections keep the result exactly greedy. The groups of
+       8 now take 216,142 cycles instead of 322,876, still above the target.
      - ``test-review`` scene ``contend_32x8`` and ``review-long`` scene
        ``contend_8x32``, both expected failures in the known issues.
    * - R2-2

@@ -1,31 +1,33 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target or a feature not yet built, with
-its reason. Figures name the make target that measured them.
+Each entry is a failing test, a missed target or a feature not yet built,
+with its reason. Figures name the make target that measured them.
 
 Missed targets
 --------------
 
-* GATE steps of 32 candidates take up to 118 cycles at the top level against
-  a budget of 90 (``make steps``). The engine overlaps batches, but the gate
-  unit refills the residual latches only after each acknowledge, 16 cycles
-  apart. A second latch set per lane would let the refill run ahead.
-* BIRTH steps take 72 cycles at the top level against a budget of 50
-  (``make steps``). The step waits for SINCOS (up to 40 cycles) and then for
-  the track manager's finish phase of 22 cycles, which does not overlap the
-  engine's work.
-
-Open review cases
------------------
-
-* R2-1 of the design review (greedy association rescans every losing track
-  in each round) is not fixed. Frames whose tracks contend for the same
-  detections in groups can take more rounds than the frame-time budget
-  allows.
-* R2-2 of the design review (one detection buffer per client) is not fixed.
-  A client with a small partition and long detection lists waits for its
-  LOAD at every frame boundary.
+* Frames whose tracks contend for the same detections miss the frame-time
+  target. With 256 tracks in 32 groups of 8 identical tracks over 32
+  detections each, a frame takes 216,142 cycles from push to interrupt
+  against 200,000 (``make test-review``, scene ``contend_32x8``, an expected
+  failure). With 8 groups of 32 it takes 406,037 (``make review-long``,
+  ``contend_8x32``). The nearest-candidate lists cut the rescans, but a group
+  larger than the five-entry list still rescans its window. A longer list, or
+  GATE steps at their budget, would close the first case.
+* A weight-4 client with a 6-slot partition and 1,024 detections per frame
+  falls 5.2 points under its share in the worst 20,000-cycle window, against
+  a limit of 5 (``make review-long``, ``fair_small_partition``, an expected
+  failure). Its next list can only load after its BIRTH pass, because each
+  client has one detection buffer, and the deficit it keeps while waiting is
+  capped at its weight times QUANTUM.
+* GATE steps of 32 candidates take up to 118 cycles against a budget of 90
+  (``make steps``). The engine overlaps batches, but the gate unit refills
+  the residual latches only after each acknowledge, 16 cycles apart. A second
+  latch set per lane would let the refill run ahead.
+* BIRTH steps take 69 cycles against a budget of 50 (``make steps``). The
+  step waits for SINCOS and then for the track manager's finish phase of 22
+  cycles, which does not overlap the engine's work.
 
 Verification gaps
 -----------------
@@ -33,5 +35,10 @@ Verification gaps
 * The scheduler's bound is proved by bounded model checking to depth 40 with
   three clients (``make formal``). k-induction does not close, so the proof
   is not unbounded.
-* Line and branch coverage is not measured yet, and there is no ``coverage``
-  target.
+* A partition fault in mid-LOAD cannot be provoked at the top level, because
+  CHECK tests every address against the window before a burst is issued. The
+  DR-4 case is covered with a budget stop instead (``test-multi``,
+  ``dr4_budget_load``) and by the frame control unit test.
+* The shipped build wrappers ``ovf_build_min`` and ``ovf_build_mixed`` are
+  linted and elaborated, while the top-level tests of those sizes build the
+  testbench with the same configuration values through parameter overrides.
