@@ -19,6 +19,7 @@ $(FMA_VECTORS): dv/fma/gen_fma_vectors.py
 	mv $@.tmp $@
 
 $(FMA_SIM): $(FMA_RTL) dv/fma/tb_fma.sv
+	@mkdir -p $(FMA_BUILD)/obj
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_fma \
 	  -Mdir $(FMA_BUILD)/obj $(FMA_RTL) dv/fma/tb_fma.sv
 

@@ -1,0 +1,46 @@
+OVF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+OVF_SRC  ?= $(OVF_ROOT)
+OVF_TOP  ?= ovf_top
+OVF_LIST ?= rtl/ovf_full.f
+
+export DESIGN_NAME     = $(OVF_TOP)
+export DESIGN_NICKNAME = ovf
+export PLATFORM        = ihp-sg13g2
+
+# File lists hold paths from the repository root and can nest with -f
+ovf_list = $(shell cd $(OVF_SRC) && sed -e 's://.*::' -e 's/\#.*//' $(1))
+ovf_files = $(foreach word,$(call ovf_list,$(1)),$(if $(filter %.f,$(word)),$(call ovf_files,$(word)),$(if $(filter -%,$(word)),,$(OVF_SRC)/$(word))))
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# Each kept module is mapped by ABC on its own. One flat ABC run over the
+# full design did not finish within an hour.
+export SYNTH_HIERARCHICAL = 1
+export VERILOG_FILES      = $(call ovf_files,$(OVF_LIST))
+export SDC_FILE           = $(OVF_ROOT)/syn/ovf.sdc
+
+# Every macro the RAM wrappers can pick
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = $(foreach size,64x64 256x64 512x64 1024x64 2048x64 256x32 512x32 1024x32,RM_IHPSG13_1P_$(size)_c2_bm_bist) \
+              $(foreach size,256x16 512x16 1024x16 256x32 512x32 1024x32,RM_IHPSG13_2P_$(size)_c2_bm_bist)
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+
+# Only makes slang take the macros as black boxes. Synthesis reads them
+# through the typical corner.
+export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
+
+# The microcode ROM (about 100 kbit) and the reciprocal seed table are
+# constant tables that synthesis maps to logic, but the flow counts them as
+# memories. syn/report.py still fails on any array with a write port over
+# 4,096 bits, which must go through the RAM wrappers to a macro.
+export SYNTH_MEMORY_MAX_BITS = 262144
+
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.6
