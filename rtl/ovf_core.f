@@ -17,11 +17,17 @@ rtl/ovf_fma_lzc.sv
 rtl/ovf_fma_mul.sv
 rtl/ovf_frame_check.sv
 rtl/ovf_frame_ctl.sv
+rtl/ovf_frame_end.sv
+rtl/ovf_frame_load.sv
+rtl/ovf_frame_next.sv
 rtl/ovf_frame_rd.sv
 rtl/ovf_frame_walk.sv
 rtl/ovf_gate.sv
+rtl/ovf_gate_assoc.sv
 rtl/ovf_gate_birth.sv
+rtl/ovf_gate_port.sv
 rtl/ovf_gate_scan.sv
+rtl/ovf_gate_slots.sv
 rtl/ovf_lane.sv
 rtl/ovf_meas.sv
 rtl/ovf_meas_fadd.sv

@@ -87,7 +87,6 @@ module ovf_frame_ctl
 
   localparam int unsigned Tracks = Cfg.Tracks;
   localparam int unsigned SlotIndexWidth = $clog2(Cfg.Tracks);
-  localparam int unsigned DescWords = DescBytes / 4;
 
   // The gate unit updates its birth candidate within two cycles of a cursor
   // or matched-bit change, so BIRTH decisions wait this long. The cursor is
@@ -97,16 +96,6 @@ module ovf_frame_ctl
   localparam int unsigned SettleWidth = 2;
 
   localparam logic [ClientWidth-1:0] Client = ClientWidth'(ClientIndex);
-
-  typedef enum logic [2:0] {
-    NextEmpty,
-    NextAddr,
-    NextFetch,
-    NextRead,
-    NextCheck,
-    NextOk,
-    NextErr
-  } next_state_e;
 
   typedef enum logic [3:0] {
     RunIdle,
@@ -129,39 +118,16 @@ module ovf_frame_ctl
     SeekRun
   } seek_e;
 
-  typedef enum logic [1:0] {
-    LoadIdle,
-    LoadStart,
-    LoadRun,
-    LoadFinish
-  } load_state_e;
-
-  typedef enum logic [2:0] {
-    EndStop,
-    EndWait,
-    EndClear,
-    EndSettle,
-    EndPost
-  } end_state_e;
-
-  typedef enum logic [2:0] {
-    ResetIdle,
-    ResetStop,
-    ResetWait,
-    ResetPost,
-    ResetClear,
-    ResetSettle
-  } reset_state_e;
-
   // NEXT DESCRIPTOR
-  next_state_e                          next_state_q;
-  ovf_desc_entry_t                      next_entry_q;
-  logic            [       AddrWidth:0] next_last_q;
-  logic            [              31:0] next_words_q      [DescWords];
-  logic                                 next_read_error_q;
-  ovf_status_e                          next_status_q;
-  logic            [              31:0] next_tag_q;
-  ovf_desc_t                            next_desc_q;
+  logic                                 next_empty;
+  logic                                 next_ok;
+  logic                                 next_error;
+  ovf_desc_entry_t                      next_entry;
+  ovf_desc_t                            next_desc;
+  ovf_status_e                          next_status;
+  logic            [              31:0] next_tag;
+  logic                                 next_post;
+  logic                                 next_release;
 
   // RUNNING FRAME
   logic                                 run_valid_q;
@@ -182,28 +148,21 @@ module ovf_frame_ctl
   logic                                 birth_end_q;
   logic            [      DetWidth-1:0] birth_cursor_q;
   logic                                 fault_q;
-  end_state_e                           end_state_q;
-  ovf_status_e                          end_status_q;
 
   // LOAD
-  load_state_e                          load_state_q;
   logic                                 load_done_q;
   logic                                 det_error_q;
   logic            [ DetCountWidth-1:0] rejected_q;
-  logic            [   SettleWidth-1:0] load_settle_q;
 
-  // DRAINING FRAME
-  logic                                 drain_valid_q;
-  logic            [   SettleWidth-1:0] drain_settle_q;
-  logic                                 drain_fault_q;
-  ovf_compl_t                           drain_entry_q;
-
-  // SOFT RESET
-  reset_state_e                         reset_state_q;
-  logic            [   SettleWidth-1:0] reset_settle_q;
-  logic                                 reset_drain_q;
-  logic                                 reset_run_q;
-  logic                                 reset_next_q;
+  // COMPLETION AND SOFT RESET
+  logic                                 drain_valid;
+  logic                                 drain_fault;
+  logic                                 reset_idle;
+  logic                                 reset_stop;
+  logic                                 reset_pop;
+  logic                                 run_release;
+  ovf_compl_t                           run_entry;
+  ovf_compl_t                           drain_entry;
 
   // Sub-unit links
   logic                                 desc_fetch;
@@ -217,10 +176,6 @@ module ovf_frame_ctl
   logic                                 load_go;
   logic                                 load_kill;
   logic                                 load_busy;
-  logic                                 check_start;
-  logic                                 check_done;
-  ovf_status_e                          check_status;
-  ovf_desc_t                            check_desc;
   logic                                 walk_start;
   logic                                 walk_prefetch;
   logic                                 walk_ready;
@@ -236,16 +191,10 @@ module ovf_frame_ctl
   logic                                 promote;
   logic                                 budget_over;
   logic                                 end_now;
+  logic                                 end_enter;
   logic                                 in_step;
   logic                                 step_end;
   logic                                 birth_done;
-  logic                                 post_drain;
-  logic                                 post_run;
-  logic                                 post_next;
-  logic                                 post_reset;
-  ovf_compl_t                           reset_entry;
-  logic                                 reset_pop;
-  logic            [       AddrWidth:0] desc_last;
   logic            [ DetCountWidth-1:0] births_left;
 
   // READS
@@ -253,7 +202,7 @@ module ovf_frame_ctl
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .desc_fetch_i     (desc_fetch),
-    .desc_addr_i      (next_entry_q.addr),
+    .desc_addr_i      (next_entry.addr),
     .desc_taken_o     (desc_taken),
     .desc_kill_i      (desc_kill),
     .desc_busy_o      (desc_busy),
@@ -276,21 +225,6 @@ module ovf_frame_ctl
     .rd_beat_i        (rd_beat_i)
   );
 
-  ovf_frame_check #(
-    .Cfg(Cfg)
-  ) u_check (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (check_start),
-    .words_i (next_words_q),
-    .params_i(next_entry_q.params),
-    .base_i  (partition_i.base),
-    .limit_i (partition_i.limit),
-    .done_o  (check_done),
-    .status_o(check_status),
-    .desc_o  (check_desc)
-  );
-
   ovf_frame_walk #(
     .Cfg(Cfg)
   ) u_walk (
@@ -309,132 +243,53 @@ module ovf_frame_ctl
   // NEXT DESCRIPTOR
   // Fetched once the running frame's list is loaded, so the two never share
   // the read port, and held checked until the running frame's BIRTH ends.
-  assign fetch_allowed = desc_valid_i && global_enable_i && reset_state_q == ResetIdle
-                      && next_state_q == NextEmpty
+  assign fetch_allowed = desc_valid_i && global_enable_i && reset_idle && next_empty
                       && (!run_valid_q || load_done_q) && !(run_valid_q && run_phase_q == RunEnd);
   assign desc_pop_o = fetch_allowed || reset_pop;
-  assign desc_last = (AddrWidth + 1)'(desc_entry_i.addr) + (AddrWidth + 1)'(DescBytes - 1);
-  assign desc_fetch = (next_state_q == NextFetch) && reset_state_q == ResetIdle;
-  assign desc_kill = reset_state_q == ResetStop;
+  assign desc_kill = reset_stop;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_state_q      <= NextEmpty;
-      next_entry_q      <= '0;
-      next_last_q       <= '0;
-      next_read_error_q <= 1'b0;
-      next_status_q     <= StatusOk;
-      next_tag_q        <= '0;
-      next_desc_q       <= '0;
-    end else begin
-      unique case (next_state_q)
-        NextEmpty: begin
-          if (fetch_allowed) begin
-            next_entry_q      <= desc_entry_i;
-            next_last_q       <= desc_last;
-            next_read_error_q <= 1'b0;
-            next_tag_q        <= '0;
-            next_state_q      <= NextAddr;
-          end
-        end
-        NextAddr: begin
-          if (next_entry_q.addr[$clog2(
-                  DescBytes
-              )-1:0] != '0 || next_entry_q.addr < partition_i.base ||
-                  next_last_q > (AddrWidth + 1)'(partition_i.limit)) begin
-            next_status_q <= StatusDescError;
-            next_state_q  <= NextErr;
-          end else begin
-            next_state_q <= NextFetch;
-          end
-        end
-        NextFetch: begin
-          if (desc_taken) begin
-            next_state_q <= NextRead;
-          end
-        end
-        NextRead: begin
-          if (desc_beat_valid) begin
-            if (desc_beat_error) begin
-              next_read_error_q <= 1'b1;
-            end
-            if (desc_beat_index == 3'(DescBeats - 1)) begin
-              if (next_read_error_q || desc_beat_error) begin
-                next_status_q <= StatusDescError;
-                next_state_q  <= NextErr;
-              end else begin
-                next_state_q <= NextCheck;
-              end
-            end
-          end
-        end
-        NextCheck: begin
-          if (check_done) begin
-            next_tag_q    <= check_desc.tag;
-            next_desc_q   <= check_desc;
-            next_status_q <= check_status;
-            next_state_q  <= (check_status == StatusOk) ? NextOk : NextErr;
-          end
-        end
-        NextOk: begin
-          if (promote) begin
-            next_state_q <= NextEmpty;
-          end
-        end
-        NextErr: begin
-          if (post_next) begin
-            next_state_q <= NextEmpty;
-          end
-        end
-        default: next_state_q <= NextEmpty;
-      endcase
-
-      // A soft reset drops a fetch that was not issued yet
-      if (reset_state_q == ResetStop && next_state_q inside {NextAddr, NextFetch}) begin
-        next_state_q <= NextErr;
-      end
-      if (reset_state_q == ResetPost && post_reset && !reset_drain_q && !reset_run_q
-          && reset_next_q) begin
-        next_state_q <= NextEmpty;
-      end
-    end
-  end
-
-  // The check starts once the last word is in its register
-  logic check_start_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_start_q <= 1'b0;
-    end else begin
-      check_start_q <= (next_state_q == NextRead) && desc_beat_valid
-                    && desc_beat_index == 3'(DescBeats - 1) && !next_read_error_q
-                    && !desc_beat_error;
-    end
-  end
-
-  assign check_start = check_start_q;
-
-  // Descriptor words, beat b carrying words 2b and 2b + 1
-  for (genvar w = 0; w < DescWords; w++) begin : g_word
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        next_words_q[w] <= '0;
-      end else if (next_state_q == NextRead && desc_beat_valid
-                   && desc_beat_index == 3'(w / 2)) begin
-        next_words_q[w] <= desc_beat[32*(w%2)+:32];
-      end
-    end
-  end
+  ovf_frame_next #(
+    .Cfg(Cfg)
+  ) u_next (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .base_i           (partition_i.base),
+    .limit_i          (partition_i.limit),
+    .take_i           (fetch_allowed),
+    .entry_i          (desc_entry_i),
+    .fetch_en_i       (reset_idle),
+    .drop_i           (reset_stop),
+    .release_i        (next_release),
+    .promote_i        (promote),
+    .post_i           (next_post),
+    .desc_fetch_o     (desc_fetch),
+    .desc_taken_i     (desc_taken),
+    .desc_beat_valid_i(desc_beat_valid),
+    .desc_beat_index_i(desc_beat_index),
+    .desc_beat_i      (desc_beat),
+    .desc_beat_error_i(desc_beat_error),
+    .empty_o          (next_empty),
+    .ok_o             (next_ok),
+    .error_o          (next_error),
+    .entry_o          (next_entry),
+    .desc_o           (next_desc),
+    .status_o         (next_status),
+    .tag_o            (next_tag)
+  );
 
   // RUNNING FRAME
-  assign promote     = !run_valid_q && next_state_q == NextOk && reset_state_q == ResetIdle;
+  assign promote = !run_valid_q && next_ok && reset_idle && !(drain_valid && drain_fault);
   assign budget_over = run_ctx_q.desc.budget != '0 && charge_q > run_ctx_q.desc.budget;
-  assign end_now     = reset_state_q != ResetIdle || fault_q || budget_over;
-  assign in_step     = run_valid_q && seek_q inside {SeekRequest, SeekRun};
-  assign step_end    = seek_q == SeekRun && step_done_i;
+  assign end_now = !reset_idle || fault_q || budget_over;
+  assign in_step = run_valid_q && seek_q inside {SeekRequest, SeekRun};
+  assign step_end = seek_q == SeekRun && step_done_i;
+  assign end_enter   = run_valid_q && end_now
+                    && (run_phase_q inside {RunLoadWait, RunOutWait}
+                        || (seek_q == SeekDecide
+                            && run_phase_q inside {RunSetup, RunPredict, RunGate, RunPick,
+                                                   RunUpdate, RunBirth}));
 
-  assign walk_index  = walk_slot[SlotIndexWidth-1:0];
+  assign walk_index = walk_slot[SlotIndexWidth-1:0];
 
   // Slots each pass walks over
   always_comb begin
@@ -487,8 +342,6 @@ module ovf_frame_ctl
       births_q       <= '0;
       birth_end_q    <= 1'b0;
       birth_cursor_q <= '0;
-      end_state_q    <= EndStop;
-      end_status_q   <= StatusOk;
     end else begin
       // Step handshake and charge, common to every pass
       if (seek_q == SeekRequest && step_grant_i) begin
@@ -526,7 +379,7 @@ module ovf_frame_ctl
             run_valid_q   <= 1'b1;
             run_phase_q   <= RunSetup;
             seek_q        <= SeekDecide;
-            run_ctx_q     <= '{desc: next_desc_q, params: next_entry_q.params};
+            run_ctx_q     <= '{desc: next_desc, params: next_entry.params};
             charge_q      <= '0;
             pairs_q       <= '0;
             births_q      <= '0;
@@ -543,7 +396,6 @@ module ovf_frame_ctl
           if (seek_q == SeekDecide) begin
             if (end_now) begin
               run_phase_q <= RunEnd;
-              end_state_q <= EndStop;
             end else begin
               step_q        <= '0;
               step_q.kind   <= StepSetup;
@@ -560,7 +412,6 @@ module ovf_frame_ctl
           if (seek_q == SeekDecide) begin
             if (end_now) begin
               run_phase_q <= RunEnd;
-              end_state_q <= EndStop;
             end else if (again_q) begin
               // Further GATE step of the same slot
               step_q.first <= 1'b0;
@@ -645,7 +496,6 @@ module ovf_frame_ctl
         RunLoadWait: begin
           if (end_now) begin
             run_phase_q <= RunEnd;
-            end_state_q <= EndStop;
           end else if (load_done_q) begin
             run_phase_q   <= RunGate;
             round_q       <= round_q + 1'b1;
@@ -659,8 +509,7 @@ module ovf_frame_ctl
         RunOutWait: begin
           if (end_now) begin
             run_phase_q <= RunEnd;
-            end_state_q <= EndStop;
-          end else if (!drain_valid_q) begin
+          end else if (!drain_valid) begin
             run_phase_q    <= RunUpdate;
             seek_q         <= SeekSettle;
             settle_q       <= '0;
@@ -672,7 +521,6 @@ module ovf_frame_ctl
           if (seek_q == SeekDecide) begin
             if (end_now) begin
               run_phase_q <= RunEnd;
-              end_state_q <= EndStop;
             end else if (birth_done) begin
               run_valid_q <= 1'b0;
               run_phase_q <= RunIdle;
@@ -701,35 +549,7 @@ module ovf_frame_ctl
 
         // Early end: no step is in flight here
         RunEnd: begin
-          if (reset_state_q == ResetIdle) begin
-            unique case (end_state_q)
-              EndStop: begin
-                end_status_q <= fault_q ? StatusPartFault : StatusBudget;
-                end_state_q  <= EndWait;
-              end
-              EndWait: begin
-                if (!drain_valid_q && !load_busy && !rd_outstanding_i && !wr_outstanding_i) begin
-                  end_state_q <= EndClear;
-                end
-              end
-              EndClear: begin
-                end_state_q <= EndSettle;
-                settle_q    <= SettleWidth'(SettleCycles - 1);
-              end
-              EndSettle: begin
-                if (settle_q != '0) begin
-                  settle_q <= settle_q - 1'b1;
-                end else if (!rd_outstanding_i && !wr_outstanding_i) begin
-                  end_state_q <= EndPost;
-                end
-              end
-              EndPost: begin
-                run_valid_q <= 1'b0;
-                run_phase_q <= RunIdle;
-              end
-              default: end_state_q <= EndStop;
-            endcase
-          end else if (reset_state_q == ResetPost && post_reset && !reset_drain_q && reset_run_q) begin
+          if (run_release) begin
             run_valid_q <= 1'b0;
             run_phase_q <= RunIdle;
           end
@@ -753,253 +573,105 @@ module ovf_frame_ctl
   // Pulses
   logic assoc_start_q;
   logic out_start_q;
-  logic client_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      assoc_start_q  <= 1'b0;
-      out_start_q    <= 1'b0;
-      client_clear_q <= 1'b0;
+      assoc_start_q <= 1'b0;
+      out_start_q   <= 1'b0;
     end else begin
       assoc_start_q <= run_phase_q == RunLoadWait && !end_now && load_done_q;
-      out_start_q <= run_phase_q == RunOutWait && !end_now && !drain_valid_q;
-      client_clear_q <= (run_phase_q == RunEnd && reset_state_q == ResetIdle && end_state_q == EndClear)
-                     || reset_state_q == ResetClear;
+      out_start_q   <= run_phase_q == RunOutWait && !end_now && !drain_valid;
     end
   end
 
-  assign assoc_start_o  = assoc_start_q;
-  assign out_start_o    = out_start_q;
-  assign client_clear_o = client_clear_q;
-
-  // Partition faults end the running frame, or mark the draining one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_q <= 1'b0;
-    end else if (run_phase_q == RunEnd || !run_valid_q) begin
-      fault_q <= 1'b0;
-    end else if (part_fault_i) begin
-      fault_q <= 1'b1;
-    end
-  end
+  assign assoc_start_o = assoc_start_q;
+  assign out_start_o   = out_start_q;
 
   // LOAD
   // The list is read into the detection store beside the PREDICT pass.
-  assign load_go      = load_state_q == LoadStart && run_ctx_q.desc.det_count != '0;
-  assign load_start_o = load_state_q == LoadStart;
-  assign load_kill    = load_state_q != LoadIdle && run_phase_q == RunEnd;
+  ovf_frame_load u_load (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (promote),
+    .stop_i        (run_phase_q == RunEnd),
+    .det_count_i   (run_ctx_q.desc.det_count),
+    .load_error_i  (load_error_o),
+    .load_busy_i   (load_busy),
+    .load_done_i   (load_done_i),
+    .det_rejected_i(det_rejected_i),
+    .load_go_o     (load_go),
+    .load_start_o  (load_start_o),
+    .load_kill_o   (load_kill),
+    .done_o        (load_done_q),
+    .det_error_o   (det_error_q),
+    .rejected_o    (rejected_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_state_q  <= LoadIdle;
-      load_done_q   <= 1'b0;
-      det_error_q   <= 1'b0;
-      rejected_q    <= '0;
-      load_settle_q <= '0;
-    end else begin
-      unique case (load_state_q)
-        LoadIdle: begin
-          if (promote) begin
-            load_state_q <= LoadStart;
-            load_done_q  <= 1'b0;
-            det_error_q  <= 1'b0;
-            rejected_q   <= '0;
-          end
-        end
-        LoadStart: begin
-          load_state_q  <= LoadRun;
-          load_settle_q <= SettleWidth'(SettleCycles - 1);
-        end
-        LoadRun: begin
-          if (load_error_o) begin
-            det_error_q <= 1'b1;
-          end
-          if (load_settle_q != '0) begin
-            load_settle_q <= load_settle_q - 1'b1;
-          end else if (!load_busy) begin
-            load_state_q  <= LoadFinish;
-            load_settle_q <= SettleWidth'(SettleCycles - 1);
-          end
-        end
-        LoadFinish: begin
-          if (load_settle_q != '0) begin
-            load_settle_q <= load_settle_q - 1'b1;
-          end else if (load_done_i) begin
-            load_state_q <= LoadIdle;
-            load_done_q  <= 1'b1;
-            rejected_q   <= det_error_q ? run_ctx_q.desc.det_count : det_rejected_i;
-          end
-        end
-        default: load_state_q <= LoadIdle;
-      endcase
-      if (run_phase_q == RunEnd && load_state_q != LoadIdle) begin
-        load_state_q <= LoadIdle;
-      end
-    end
-  end
-
-  // DRAIN AND COMPLETION
+  // DRAIN, COMPLETION AND SOFT RESET
   assign births_left = det_stored_i - pairs_q - births_q;
 
-  // The frame's records may still be in flight while the next frame runs its
-  // first passes. Its counters stay valid because the next frame's UPDATE
-  // waits for this completion.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_valid_q  <= 1'b0;
-      drain_settle_q <= '0;
-      drain_fault_q  <= 1'b0;
-      drain_entry_q  <= '0;
-    end else begin
-      if (birth_done) begin
-        drain_valid_q <= 1'b1;
-        drain_settle_q <= SettleWidth'(SettleCycles - 1);
-        drain_fault_q <= 1'b0;
-        drain_entry_q <= '0;
-        drain_entry_q.tag <= run_ctx_q.desc.tag;
-        drain_entry_q.status <= StatusOk;
-        drain_entry_q.det_read_error <= det_error_q;
-        drain_entry_q.rejected <= 16'(rejected_q);
-        drain_entry_q.births_dropped  <= (!birth_end_q && birth_next_valid_i && !free_valid_i)
-                                       ? 16'(births_left) : '0;
-        drain_entry_q.charge <= charge_q;
-      end else if (drain_valid_q) begin
-        if (drain_settle_q != '0) begin
-          drain_settle_q <= drain_settle_q - 1'b1;
-        end
-        if (part_fault_i && !run_valid_q) begin
-          drain_fault_q <= 1'b1;
-        end
-        if (post_drain || (reset_state_q == ResetPost && post_reset && reset_drain_q)) begin
-          drain_valid_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign post_drain = drain_valid_q && drain_settle_q == '0 && out_idle_i
-                   && reset_state_q == ResetIdle;
-  assign post_run   = run_valid_q && run_phase_q == RunEnd && end_state_q == EndPost
-                   && reset_state_q == ResetIdle;
-  assign post_next  = next_state_q == NextErr && !run_valid_q && !drain_valid_q
-                   && reset_state_q == ResetIdle;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compl_push_o  <= 1'b0;
-      compl_entry_o <= '0;
-    end else begin
-      compl_push_o  <= post_drain || post_run || post_next || post_reset;
-      compl_entry_o <= '0;
-      if (post_drain) begin
-        compl_entry_o <= drain_entry_q;
-        if (drain_fault_q) begin
-          compl_entry_o        <= '0;
-          compl_entry_o.tag    <= drain_entry_q.tag;
-          compl_entry_o.status <= StatusPartFault;
-          compl_entry_o.charge <= drain_entry_q.charge;
-        end else begin
-          compl_entry_o.out_write_error <= out_error_i;
-          compl_entry_o.out_overflow    <= out_overflow_i;
-          compl_entry_o.records         <= out_records_i;
-          compl_entry_o.npd_deleted     <= npd_deleted_i;
-          compl_entry_o.below_rmin      <= below_rmin_i;
-          compl_entry_o.births          <= births_i;
-        end
-      end else if (post_run) begin
-        compl_entry_o.tag    <= run_ctx_q.desc.tag;
-        compl_entry_o.status <= end_status_q;
-        compl_entry_o.charge <= charge_q;
-      end else if (post_next) begin
-        compl_entry_o.tag    <= next_tag_q;
-        compl_entry_o.status <= next_status_q;
-      end else if (post_reset) begin
-        compl_entry_o <= reset_entry;
-      end
-    end
-  end
-
-  // SOFT RESET
-  // The running frame stops at its step boundary, every transfer returns,
-  // then each frame in flight and each queued descriptor gets an ABORTED
-  // completion in queue order before the client's state is cleared.
   always_comb begin
-    reset_entry        = '0;
-    reset_entry.status = StatusAborted;
-    if (reset_drain_q) begin
-      reset_entry.tag    = drain_entry_q.tag;
-      reset_entry.charge = drain_entry_q.charge;
-    end else if (reset_run_q) begin
-      reset_entry.tag    = run_ctx_q.desc.tag;
-      reset_entry.charge = charge_q;
-    end else if (reset_next_q) begin
-      reset_entry.tag = next_tag_q;
-    end
+    drain_entry = '0;
+    drain_entry.tag = run_ctx_q.desc.tag;
+    drain_entry.status = StatusOk;
+    drain_entry.det_read_error = det_error_q;
+    drain_entry.rejected = 16'(rejected_q);
+    drain_entry.births_dropped = (!birth_end_q && birth_next_valid_i && !free_valid_i)
+                               ? 16'(births_left) : '0;
+    drain_entry.charge = charge_q;
+
+    run_entry = '0;
+    run_entry.tag = run_ctx_q.desc.tag;
+    run_entry.charge = charge_q;
   end
 
-  assign post_reset = reset_state_q == ResetPost
-                   && (reset_drain_q || reset_run_q || reset_next_q || desc_valid_i);
-  assign reset_pop  = reset_state_q == ResetPost && !reset_drain_q && !reset_run_q
-                   && !reset_next_q && desc_valid_i;
+  ovf_frame_end u_end (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .run_valid_i      (run_valid_q),
+    .run_ended_i      (run_phase_q == RunEnd),
+    .run_entry_i      (run_entry),
+    .end_enter_i      (end_enter),
+    .promote_i        (promote),
+    .run_fault_o      (fault_q),
+    .birth_done_i     (birth_done),
+    .drain_entry_i    (drain_entry),
+    .next_held_i      (!next_empty),
+    .next_error_i     (next_error),
+    .next_tag_i       (next_tag),
+    .next_status_i    (next_status),
+    .next_post_o      (next_post),
+    .next_release_o   (next_release),
+    .soft_reset_i     (soft_reset_i),
+    .desc_valid_i     (desc_valid_i),
+    .desc_pop_o       (reset_pop),
+    .reset_idle_o     (reset_idle),
+    .reset_stop_o     (reset_stop),
+    .run_release_o    (run_release),
+    .soft_reset_busy_o(soft_reset_busy_o),
+    .part_fault_i     (part_fault_i),
+    .desc_busy_i      (desc_busy),
+    .load_busy_i      (load_busy),
+    .rd_outstanding_i (rd_outstanding_i),
+    .wr_outstanding_i (wr_outstanding_i),
+    .out_idle_i       (out_idle_i),
+    .out_error_i      (out_error_i),
+    .out_records_i    (out_records_i),
+    .out_overflow_i   (out_overflow_i),
+    .npd_deleted_i    (npd_deleted_i),
+    .below_rmin_i     (below_rmin_i),
+    .births_i         (births_i),
+    .drain_valid_o    (drain_valid),
+    .drain_fault_o    (drain_fault),
+    .client_clear_o   (client_clear_o),
+    .compl_push_o     (compl_push_o),
+    .compl_entry_o    (compl_entry_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_state_q  <= ResetIdle;
-      reset_settle_q <= '0;
-      reset_drain_q  <= 1'b0;
-      reset_run_q    <= 1'b0;
-      reset_next_q   <= 1'b0;
-    end else begin
-      unique case (reset_state_q)
-        ResetIdle: begin
-          if (soft_reset_i) begin
-            reset_state_q <= ResetStop;
-          end
-        end
-        ResetStop: begin
-          if (!run_valid_q || run_phase_q == RunEnd) begin
-            reset_state_q <= ResetWait;
-          end
-        end
-        ResetWait: begin
-          if (!desc_busy && !load_busy && !rd_outstanding_i && !wr_outstanding_i) begin
-            reset_state_q <= ResetPost;
-            reset_drain_q <= drain_valid_q;
-            reset_run_q   <= run_valid_q;
-            reset_next_q  <= next_state_q != NextEmpty;
-          end
-        end
-        ResetPost: begin
-          if (reset_drain_q) begin
-            reset_drain_q <= 1'b0;
-          end else if (reset_run_q) begin
-            reset_run_q <= 1'b0;
-          end else if (reset_next_q) begin
-            reset_next_q <= 1'b0;
-          end else if (!desc_valid_i) begin
-            reset_state_q <= ResetClear;
-          end
-        end
-        ResetClear: begin
-          reset_state_q  <= ResetSettle;
-          reset_settle_q <= SettleWidth'(SettleCycles - 1);
-        end
-        ResetSettle: begin
-          if (reset_settle_q != '0) begin
-            reset_settle_q <= reset_settle_q - 1'b1;
-          end else if (!rd_outstanding_i && !wr_outstanding_i) begin
-            reset_state_q <= ResetIdle;
-          end
-        end
-        default: reset_state_q <= ResetIdle;
-      endcase
-    end
-  end
-
-  assign soft_reset_busy_o = reset_state_q != ResetIdle;
-  assign frame_busy_o      = run_valid_q || drain_valid_q || next_state_q != NextEmpty
-                          || reset_state_q != ResetIdle;
-  assign has_work_o = run_valid_q || next_state_q != NextEmpty || desc_valid_i;
+  // A frame stays busy in the cycle its completion is pushed, so that STATUS
+  // shows it either in progress or held.
+  assign frame_busy_o = run_valid_q || drain_valid || !next_empty || compl_push_o || !reset_idle;
+  assign has_work_o   = run_valid_q || !next_empty || desc_valid_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -1020,19 +692,8 @@ module ovf_frame_ctl
   ) || !in_step)
   else $error("frame context changed during a step");
 
-  one_completion_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {post_drain, post_run, post_next, post_reset}
-  ))
-  else $error("two completions in one cycle");
-
-  order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   post_next |-> !run_valid_q && !drain_valid_q)
-  else $error("descriptor error posted ahead of an earlier frame");
-
   update_after_drain_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_start_o |-> !drain_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_start_o |-> !drain_valid)
   else $error("output counters restarted while a frame drains");
 
   prefetch_current_a :

@@ -60,59 +60,10 @@ module ovf_gate
   localparam int unsigned DetAddrBits = $clog2(Detections);
   localparam int unsigned ClientBits = (Clients > 1) ? $clog2(Clients) : 1;
   localparam int unsigned SlotBits   = (Tracks > 1) ? $clog2(Tracks) : 1;
-  localparam int unsigned BestWidth  = $bits(ovf_best_t);
-  localparam int unsigned WordWidth  = 32;
-
-  // Scratch rows read by the steps
-  localparam logic [RowWidth-1:0] RowMatch   = RowWidth'(RecMatchDet / 4);
-  localparam logic [RowWidth-1:0] RowPredict = RowWidth'(RecRHat / 4);
-  localparam logic [RowWidth-1:0] RowWindow  = RowWidth'(RecWinLo / 4);
-  localparam logic [RowWidth-1:0] RowNear    = RowWidth'(RecNearDet / 4);
-  localparam logic [RowWidth-1:0] RowAddr    = RowWidth'(RecListAddr / 4);
-  localparam logic [RowWidth-1:0] RowList    = RowWidth'(RecListFar / 4);
-  localparam logic [3:0] MaskCursor = 4'b1000;
-  localparam logic [3:0] MaskNear   = 4'b0011;
-  localparam logic [3:0] MaskAddr   = 4'b1000;
-  localparam logic [3:0] MaskAll    = 4'b1111;
-  localparam logic [3:0] MaskMatch  = 4'b1100;
-  localparam int unsigned ReadCountWidth = 3;
-
-  // Near list layout in the free scratch words, which fixes the list at five
-  // entries. Distances 0 and 1 sit beside the nearest in row 13, addresses 0
-  // to 2 and the overflow flag in word 59, distances 2 to 4 in words 60 to 62,
-  // addresses 3 and 4 and the window blocks in word 63.
-  localparam int unsigned HeadEntries = 3;
-  localparam int unsigned MoreBit     = HeadEntries * DetWidth;
-  localparam int unsigned SpanLsb     = (ListSize - HeadEntries) * DetWidth;
-  localparam int unsigned Blocks     = Detections / FenceStride;
-  localparam int unsigned BlockShift = $clog2(FenceStride);
-  localparam int unsigned BlockBits  = $clog2(Blocks);
-
-  typedef enum logic [4:0] {
-    GateIdle,
-    GateRead,
-    GateListCheck,
-    GateReportRead,
-    GateReportCheck,
-    GateReportWrite,
-    GateBound,
-    GateStart,
-    GateScan,
-    GateWriteCursor,
-    GateWriteNear,
-    GateWriteAddr,
-    GateWriteList,
-    GateDetRead,
-    GateDetWait,
-    GateWriteMatch,
-    GateResidual,
-    GateResWait,
-    GateBatch,
-    GateDone
-  } gate_state_e;
+  localparam int unsigned BlockBits  = $clog2(Detections / FenceStride);
 
   // STEP CONTROL
-  gate_state_e            state_q;
+  ovf_gate_state_e        state_q;
   /* verilator lint_off UNUSEDSIGNAL */
   ovf_step_req_t          step_q;      // UPDATE flags are not needed here
   /* verilator lint_on UNUSEDSIGNAL */
@@ -163,26 +114,6 @@ module ovf_gate
     endcase
   end
 
-  function automatic logic [RowWidth-1:0] read_row(ovf_step_e kind,
-                                                   logic [ReadCountWidth-1:0] index);
-    logic [RowWidth-1:0] row;
-    if (kind == StepPick) begin
-      row = RowNear;
-    end else if (index == '0) begin
-      row = RowPredict;
-    end else if (kind == StepUpdate) begin
-      row = RowNear;
-    end else begin
-      case (index)
-        ReadCountWidth'(1): row = RowWindow;
-        ReadCountWidth'(2): row = RowNear;
-        ReadCountWidth'(3): row = RowAddr;
-        default:            row = RowList;
-      endcase
-    end
-    return row;
-  endfunction
-
   // SCAN
   logic                 scan_done;
   logic                 scan_more;
@@ -210,16 +141,10 @@ module ovf_gate
   logic                 ret_matched;
   logic                 ret_fresh;
 
-  // DETECTION FLAGS
-  logic [Detections-1:0] det_matched_q [Clients];
-  logic [Detections-1:0] det_fresh_q   [Clients];
-
   logic [DetAddrBits-1:0] ret_index;
   logic [DetAddrBits-1:0] wr_index;
 
-  assign ret_index   = scan_ret_addr[DetAddrBits-1:0];
-  assign ret_matched = det_matched_q[client][ret_index];
-  assign ret_fresh   = det_fresh_q[client][ret_index];
+  assign ret_index = scan_ret_addr[DetAddrBits-1:0];
 
   // Buffer addresses stay below Detections, so these bits are zero in small builds
   if (DetAddrBits < DetWidth) begin : g_upper_addr
@@ -278,12 +203,12 @@ module ovf_gate
   // NEAR LIST
   ovf_near_t              check_entry;
   logic                   check_matched;
+  logic                   check_fresh;
   logic                   check_last;
-  logic [Tracks-1:0]      list_valid_q;   // the slot scanned its window in this association
+  logic [Tracks-1:0]      list_valid;   // the slot scanned its window in this association
 
-  assign check_entry   = list_q.entry[check_q];
-  assign check_matched = det_matched_q[client][check_entry.addr[DetAddrBits-1:0]];
-  assign check_last    = !(check_q + 1'b1 < list_q.count);
+  assign check_entry = list_q.entry[check_q];
+  assign check_last  = !(check_q + 1'b1 < list_q.count);
 
   // DETECTION AND ASSOCIATION READS
   logic                fsm_det_rd;
@@ -292,7 +217,6 @@ module ovf_gate
   logic [DetWidth-1:0] det_addr;
   logic                near_ok;
   logic                pick_match;
-  logic                pick_barred;
 
   always_comb begin
     fsm_det_rd   = (state_q == GateDetRead) && (step_q.kind != StepPick || near_ok);
@@ -323,68 +247,66 @@ module ovf_gate
                                        round: step_q.round};
   assign wr_index     = best_wr_addr[DetAddrBits-1:0];
 
-  logic [BestWidth-1:0] best_rdata_client [Clients];
+  // ASSOCIATION STORE
+  logic gate_end;
+  logic pick_end;
+  logic near_fresh;
+  logic near_barred;
 
-  for (genvar c = 0; c < Clients; c++) begin : g_assoc
-    logic                   ram_req;
-    logic [DetAddrBits-1:0] ram_addr;
+  assign gate_end = (state_q == GateDone) && (step_q.kind == StepGate) && !rsp_q.more;
+  assign pick_end = (state_q == GateDone) && (step_q.kind == StepPick) && matched_q;
 
-    assign ram_req  = (client == ClientBits'(c)) && (det_rd || best_wr);
-    assign ram_addr = best_wr ? wr_index : det_addr[DetAddrBits-1:0];
+  ovf_gate_assoc #(
+    .Cfg (Cfg)
+  ) u_assoc (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .client_clear_i     (client_clear_i),
+    .assoc_start_i      (assoc_start_i),
+    .client_i           (step_q.client),
+    .slot_i             (step_q.slot),
+    .round_i            (step_q.round),
+    .rd_en_i            (det_rd),
+    .rd_addr_i          (det_addr[DetAddrBits-1:0]),
+    .wr_en_i            (best_wr),
+    .wr_addr_i          (wr_index),
+    .wr_data_i          (best_wr_data),
+    .best_o             (best_rdata),
+    .ret_addr_i         (ret_index),
+    .ret_matched_o      (ret_matched),
+    .ret_fresh_o        (ret_fresh),
+    .check_addr_i       (check_entry.addr[DetAddrBits-1:0]),
+    .check_matched_o    (check_matched),
+    .check_fresh_o      (check_fresh),
+    .near_addr_i        (near_det_q[DetAddrBits-1:0]),
+    .near_dist_i        (near_dist_q),
+    .near_fresh_o       (near_fresh),
+    .near_barred_o      (near_barred),
+    .pick_i             (pick_end),
+    .bound_wr_i         (state_q == GateBound),
+    .block_i            (block_q),
+    .bound_dist_i       (list_q.entry[ListSize-1].distance),
+    .det_stored_i       (det_stored_i),
+    .birth_cursor_i     (birth_cursor_i),
+    .birth_next_valid_o (birth_next_valid_o),
+    .birth_next_o       (birth_next_o)
+  );
 
-    ovf_sram_1p #(
-      .Depth (Detections),
-      .Width (BestWidth)
-    ) u_best (
-      .clk_i   (clk_i),
-      .req_i   (ram_req),
-      .we_i    (best_wr),
-      .addr_i  (ram_addr),
-      .wdata_i (best_wr_data),
-      .wmask_i ('1),
-      .rdata_o (best_rdata_client[c])
-    );
-  end
-
-  assign best_rdata = ovf_best_t'(best_rdata_client[client]);
-  assign pick_match = near_ok && det_fresh_q[client][near_det_q[DetAddrBits-1:0]]
+  assign pick_match = near_ok && near_fresh
                     && (best_rdata.round == step_q.round) && (best_rdata.slot == step_q.slot)
-                    && !pick_barred;
+                    && !near_barred;
 
   // A list entry is reported as a scan would report it
   logic report_improves;
-  logic report_fresh;
 
-  assign report_fresh    = det_fresh_q[client][check_entry.addr[DetAddrBits-1:0]]
-                         && (best_rdata.round == step_q.round);
-  assign report_improves = !report_fresh || f32_lt(check_entry.distance, best_rdata.distance)
+  assign report_improves = !(check_fresh && best_rdata.round == step_q.round)
+                         || f32_lt(check_entry.distance, best_rdata.distance)
                          || (!f32_lt(best_rdata.distance, check_entry.distance)
                              && step_q.slot < best_rdata.slot);
 
-  // BLOCK BOUNDS
-  // A list that overflowed leaves the pairs past its last entry unreported.
-  // They are no smaller than that entry, so the list step records the last
-  // distance and its slot on every 32-entry block its window touches, and a
-  // PICK whose pair is larger than the bound of its detection's block waits
-  // for a later round. The smallest remaining pair is never barred, so every
-  // round still matches at least one pair.
-  ovf_best_t            bound_q       [Clients][Blocks];
-  logic [Blocks-1:0]    bound_valid_q [Clients];
-  ovf_best_t            bound_key;
-  ovf_best_t            bound_old;
-  logic                 bound_improves;
-  ovf_best_t            pick_bound;
-  logic [BlockBits-1:0] pick_block;
+  // BLOCK SPAN
   logic [BlockBits-1:0] span_first_block;
   logic [BlockBits-1:0] span_last_block;
-
-  assign bound_key = '{distance: list_q.entry[ListSize-1].distance, slot: step_q.slot,
-                       round: step_q.round};
-  assign bound_old = bound_q[client][block_q];
-  assign bound_improves = !(bound_valid_q[client][block_q] && bound_old.round == step_q.round)
-                        || f32_lt(bound_key.distance, bound_old.distance)
-                        || (!f32_lt(bound_old.distance, bound_key.distance)
-                            && bound_key.slot < bound_old.slot);
 
   assign span_first_block = span_q.first[BlockBits-1:0];
   assign span_last_block  = span_q.last[BlockBits-1:0];
@@ -395,93 +317,25 @@ module ovf_gate
 
     assign unused_block = {span_q.first[BlockWidth-1:BlockBits], span_q.last[BlockWidth-1:BlockBits]};
   end
-  assign pick_block       = near_det_q[DetAddrBits-1:BlockShift];
-  assign pick_bound       = bound_q[client][pick_block];
-  assign pick_barred      = bound_valid_q[client][pick_block] && (pick_bound.round == step_q.round)
-                          && (f32_lt(pick_bound.distance, near_dist_q)
-                              || (!f32_lt(near_dist_q, pick_bound.distance)
-                                  && pick_bound.slot < step_q.slot));
-
-  for (genvar c = 0; c < Clients; c++) begin : g_bound
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bound_q[c]       <= '{default: '0};
-        bound_valid_q[c] <= '0;
-      end else if (assoc_start_i[c] || client_clear_i[c]) begin
-        bound_valid_q[c] <= '0;
-      end else if (state_q == GateBound && client == ClientBits'(c) && bound_improves) begin
-        bound_q[c][block_q]       <= bound_key;
-        bound_valid_q[c][block_q] <= 1'b1;
-      end
-    end
-  end
 
   // TRACK PORT
-  always_comb begin
-    trk_valid_o = 1'b0;
-    trk_req_o   = '{
-      client:    step_q.client,
-      slot:      step_q.slot,
-      row:       read_row(step_q.kind, reads_issued_q),
-      write:     1'b0,
-      word_mask: '0,
-      wdata:     '0
-    };
-    case (state_q)
-      GateRead: begin
-        trk_valid_o = reads_issued_q < reads_total;
-      end
-      GateWriteCursor: begin
-        trk_valid_o                 = 1'b1;
-        trk_req_o.row               = RowWindow;
-        trk_req_o.write             = 1'b1;
-        trk_req_o.word_mask         = MaskCursor;
-        trk_req_o.wdata[3*WordWidth+:WordWidth] = 32'(cursor_q);
-      end
-      GateWriteNear: begin
-        trk_valid_o                 = 1'b1;
-        trk_req_o.row               = RowNear;
-        trk_req_o.write             = 1'b1;
-        trk_req_o.word_mask         = walk_q ? MaskNear : MaskAll;
-        trk_req_o.wdata[0+:WordWidth]           = near_det_q;
-        trk_req_o.wdata[WordWidth+:WordWidth]   = near_dist_q;
-        trk_req_o.wdata[2*WordWidth+:WordWidth] = list_q.entry[0].distance;
-        trk_req_o.wdata[3*WordWidth+:WordWidth] = list_q.entry[1].distance;
-      end
-      GateWriteAddr: begin
-        trk_valid_o                 = 1'b1;
-        trk_req_o.row               = RowAddr;
-        trk_req_o.write             = 1'b1;
-        trk_req_o.word_mask         = MaskAddr;
-        for (int e = 0; e < HeadEntries; e++) begin
-          trk_req_o.wdata[3*WordWidth+DetWidth*e+:DetWidth] = list_q.entry[e].addr;
-        end
-        trk_req_o.wdata[3*WordWidth+MoreBit] = list_q.more;
-      end
-      GateWriteList: begin
-        trk_valid_o                 = 1'b1;
-        trk_req_o.row               = RowList;
-        trk_req_o.write             = 1'b1;
-        trk_req_o.word_mask         = MaskAll;
-        for (int e = HeadEntries - 1; e < ListSize; e++) begin
-          trk_req_o.wdata[WordWidth*(e-HeadEntries+1)+:WordWidth] = list_q.entry[e].distance;
-        end
-        for (int e = HeadEntries; e < ListSize; e++) begin
-          trk_req_o.wdata[3*WordWidth+DetWidth*(e-HeadEntries)+:DetWidth] = list_q.entry[e].addr;
-        end
-        trk_req_o.wdata[3*WordWidth+SpanLsb+:$bits(ovf_span_t)] = span_q;
-      end
-      GateWriteMatch: begin
-        trk_valid_o                 = 1'b1;
-        trk_req_o.row               = RowMatch;
-        trk_req_o.write             = 1'b1;
-        trk_req_o.word_mask         = MaskMatch;
-        trk_req_o.wdata[2*WordWidth+:WordWidth] = 32'(det_q.index);
-        trk_req_o.wdata[3*WordWidth+:WordWidth] = near_dist_q;
-      end
-      default: ;
-    endcase
-  end
+  ovf_gate_port u_port (
+    .state_i        (state_q),
+    .client_i       (step_q.client),
+    .slot_i         (step_q.slot),
+    .kind_i         (step_q.kind),
+    .reads_issued_i (reads_issued_q),
+    .reads_total_i  (reads_total),
+    .walk_i         (walk_q),
+    .cursor_i       (cursor_q),
+    .near_det_i     (near_det_q),
+    .near_dist_i    (near_dist_q),
+    .list_i         (list_q),
+    .span_i         (span_q),
+    .det_index_i    (det_q.index),
+    .valid_o        (trk_valid_o),
+    .req_o          (trk_req_o)
+  );
 
   // STEP SEQUENCE
   assign scan_start = state_q == GateStart;
@@ -515,7 +369,7 @@ module ovf_gate
       // Read data comes back in issue order
       if (trk_rvalid_i && state_q == GateRead) begin
         reads_back_q <= reads_back_q + 1'b1;
-        case (read_row(step_q.kind, reads_back_q))
+        case (gate_read_row(step_q.kind, reads_back_q))
           RowPredict: begin
             h_q <= {trk_rdata_i[2*WordWidth+:WordWidth], trk_rdata_i[WordWidth+:WordWidth],
                     trk_rdata_i[0+:WordWidth]};
@@ -571,7 +425,7 @@ module ovf_gate
             list_q.count <= near_list_count(list_q);
             if (step_q.kind != StepGate) begin
               state_q <= GateDetRead;
-            end else if (step_q.first && list_valid_q[slot]) begin
+            end else if (step_q.first && list_valid[slot]) begin
               state_q <= GateListCheck;
             end else begin
               state_q <= GateStart;
@@ -768,149 +622,34 @@ module ovf_gate
     end
   end
 
-  // DETECTION FLAG UPDATES
-  logic gate_end;
-  logic pick_end;
-
-  assign gate_end = (state_q == GateDone) && (step_q.kind == StepGate) && !rsp_q.more;
-  assign pick_end = (state_q == GateDone) && (step_q.kind == StepPick) && matched_q;
-
-  for (genvar c = 0; c < Clients; c++) begin : g_det_flags
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        det_matched_q[c] <= '0;
-        det_fresh_q[c]   <= '0;
-      end else if (assoc_start_i[c] || client_clear_i[c]) begin
-        det_matched_q[c] <= '0;
-        det_fresh_q[c]   <= '0;
-      end else if (client == ClientBits'(c)) begin
-        if (best_wr) begin
-          det_fresh_q[c][wr_index] <= 1'b1;
-        end
-        if (pick_end) begin
-          det_matched_q[c][near_det_q[DetAddrBits-1:0]] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // SLOT FLAGS
-  logic [Tracks-1:0] live_q;
-  logic [Tracks-1:0] matched_slot_q;
-  logic [Tracks-1:0] npd_q;
-  logic [Tracks-1:0] below_q;
-  logic [Tracks-1:0] part_mask [Clients];
-  logic [Tracks-1:0] clear_mask;
-  logic [Tracks-1:0] assoc_mask;
-
-  // Slots from first to last, built from two thermometer codes
-  for (genvar c = 0; c < Clients; c++) begin : g_part_mask
-    logic [Tracks:0] from_first;
-    logic [Tracks:0] to_last;
-
-    assign from_first   = ~((Tracks + 1)'(1) << partition_i[c].first) + 1'b1;
-    assign to_last      = ((Tracks + 1)'(2) << partition_i[c].last) - 1'b1;
-    assign part_mask[c] = Tracks'(from_first & to_last);
-  end
-
-  always_comb begin
-    clear_mask = '0;
-    assoc_mask = '0;
-    for (int c = 0; c < Clients; c++) begin
-      if (client_clear_i[c]) begin
-        clear_mask |= part_mask[c];
-      end
-      if (assoc_start_i[c]) begin
-        assoc_mask |= part_mask[c];
-      end
-    end
-  end
-
-  logic                 predict_end;
-  logic [SlotBits-1:0]  predict_slot;
-
-  assign predict_end  = step_done_i && (step_i.kind == StepPredict);
-  assign predict_slot = step_i.slot[SlotBits-1:0];
-
-  logic [Tracks-1:0] live_next;
-  logic [Tracks-1:0] matched_next;
-
-  always_comb begin
-    live_next    = live_q;
-    matched_next = matched_slot_q & ~assoc_mask;
-    if (predict_end) begin
-      live_next[predict_slot]    = !step_rsp_i.npd && !step_rsp_i.below_rmin;
-      matched_next[predict_slot] = 1'b0;
-    end
-    if (gate_end) begin
-      live_next[slot] = rsp_q.hit;
-    end
-    if (pick_end) begin
-      live_next[slot]    = 1'b0;
-      matched_next[slot] = 1'b1;
-    end
-    live_next    &= ~clear_mask;
-    matched_next &= ~clear_mask;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q         <= '0;
-      matched_slot_q <= '0;
-      npd_q          <= '0;
-      below_q        <= '0;
-    end else begin
-      live_q         <= live_next;
-      matched_slot_q <= matched_next;
-      if (predict_end) begin
-        npd_q[predict_slot]   <= step_rsp_i.npd;
-        below_q[predict_slot] <= step_rsp_i.below_rmin;
-      end
-      if (clear_mask != '0) begin
-        npd_q   <= npd_q & ~clear_mask;
-        below_q <= below_q & ~clear_mask;
-      end
-    end
-  end
-
-  // A list holds the K nearest once a scan of this association has ended
   logic scan_end;
 
   assign scan_end = (state_q == GateDone) && (step_q.kind == StepGate) && !walk_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_valid_q <= '0;
-    end else begin
-      for (int s = 0; s < Tracks; s++) begin
-        if ((predict_end && predict_slot == SlotBits'(s)) || assoc_mask[s] || clear_mask[s]) begin
-          list_valid_q[s] <= 1'b0;
-        end else if (scan_end && slot == SlotBits'(s)) begin
-          list_valid_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign slot_live_o       = live_q;
-  assign slot_matched_o    = matched_slot_q;
-  assign slot_npd_o        = npd_q;
-  assign slot_below_rmin_o = below_q;
-
-  // BIRTH CANDIDATES
-  for (genvar c = 0; c < Clients; c++) begin : g_birth
-    ovf_gate_birth #(
-      .Cfg (Cfg)
-    ) u_birth (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .matched_i (det_matched_q[c]),
-      .stored_i  (det_stored_i[c]),
-      .cursor_i  (birth_cursor_i[c]),
-      .valid_o   (birth_next_valid_o[c]),
-      .next_o    (birth_next_o[c])
-    );
-  end
+  ovf_gate_slots #(
+    .Cfg (Cfg)
+  ) u_slots (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .partition_i    (partition_i),
+    .client_clear_i (client_clear_i),
+    .assoc_start_i  (assoc_start_i),
+    .predict_end_i  (step_done_i && (step_i.kind == StepPredict)),
+    .predict_slot_i (step_i.slot),
+    .npd_i          (step_rsp_i.npd),
+    .below_rmin_i   (step_rsp_i.below_rmin),
+    .slot_i         (step_q.slot),
+    .gate_end_i     (gate_end),
+    .hit_i          (rsp_q.hit),
+    .pick_end_i     (pick_end),
+    .scan_end_i     (scan_end),
+    .list_valid_o   (list_valid),
+    .live_o         (slot_live_o),
+    .matched_o      (slot_matched_o),
+    .npd_o          (slot_npd_o),
+    .below_rmin_o   (slot_below_rmin_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -920,13 +659,8 @@ module ovf_gate
 
   a_start_when_idle: assert property (step_start_i && takes_part |-> state_q == GateIdle);
   a_rvalid_expected: assert property (trk_rvalid_i |-> state_q == GateRead && reads_back_q < reads_issued_q);
-  a_no_det_read_and_write: assert property (!(best_wr && det_rd));
   a_one_det_reader: assert property (!(scan_rd_en && fsm_det_rd));
   a_batch_held: assert property (batch_valid_o && !batch_ack_i |=> batch_valid_o);
-  a_pick_det_unmatched: assert property (state_q == GateDetWait && step_q.kind == StepPick && pick_match
-                                         |-> !det_matched_q[client][near_det_q[DetAddrBits-1:0]]);
-  a_matched_one_to_one: assert property (pick_end |-> !matched_slot_q[slot]);
-  a_live_not_flagged: assert property ((live_q & (npd_q | below_q)) == '0);
   a_dist_in_gate_step: assert property (dist_valid_i |-> state_q == GateScan);
   a_write_in_buffer: assert property (scan_wr_en |-> 32'(scan_wr_addr) < Detections);
   a_client_in_range: assert property (state_q != GateIdle |-> 32'(step_q.client) < Clients);
@@ -937,7 +671,7 @@ module ovf_gate
   a_report_in_list: assert property (state_q == GateReportRead |-> check_q < list_q.count);
   a_bound_in_span: assert property (state_q == GateBound |-> span_q.valid && list_q.more
                                     && block_q >= span_first_block && block_q <= span_last_block);
-  a_bound_passes: assert property (state_q == GateBound |-> f32_le(bound_key.distance,
+  a_bound_passes: assert property (state_q == GateBound |-> f32_le(list_q.entry[ListSize-1].distance,
                                                                 frame_ctx_i[client].params.gamma));
 `endif
 

@@ -96,4 +96,67 @@ package ovf_gate_pkg;
         || (!f32_lt(b.distance, a.distance) && a.addr < b.addr);
   endfunction
 
+  // GATE STEP SEQUENCE
+  typedef enum logic [4:0] {
+    GateIdle,
+    GateRead,
+    GateListCheck,
+    GateReportRead,
+    GateReportCheck,
+    GateReportWrite,
+    GateBound,
+    GateStart,
+    GateScan,
+    GateWriteCursor,
+    GateWriteNear,
+    GateWriteAddr,
+    GateWriteList,
+    GateDetRead,
+    GateDetWait,
+    GateWriteMatch,
+    GateResidual,
+    GateResWait,
+    GateBatch,
+    GateDone
+  } ovf_gate_state_e;
+
+  // Scratch rows read and written by the steps
+  localparam int unsigned WordWidth      = 32;
+  localparam int unsigned ReadCountWidth = 3;
+  localparam logic [RowWidth-1:0] RowMatch   = RowWidth'(RecMatchDet / 4);
+  localparam logic [RowWidth-1:0] RowPredict = RowWidth'(RecRHat / 4);
+  localparam logic [RowWidth-1:0] RowWindow  = RowWidth'(RecWinLo / 4);
+  localparam logic [RowWidth-1:0] RowNear    = RowWidth'(RecNearDet / 4);
+  localparam logic [RowWidth-1:0] RowAddr    = RowWidth'(RecListAddr / 4);
+  localparam logic [RowWidth-1:0] RowList    = RowWidth'(RecListFar / 4);
+
+  // Near list layout in the free scratch words, which fixes the list at five
+  // entries. Distances 0 and 1 sit beside the nearest in row 13, addresses 0
+  // to 2 and the overflow flag in word 59, distances 2 to 4 in words 60 to 62,
+  // addresses 3 and 4 and the window blocks in word 63.
+  localparam int unsigned HeadEntries = 3;
+  localparam int unsigned MoreBit     = HeadEntries * DetWidth;
+  localparam int unsigned SpanLsb     = (ListSize - HeadEntries) * DetWidth;
+
+  // Row of each read of a step, in issue order
+  function automatic logic [RowWidth-1:0] gate_read_row(ovf_step_e kind,
+                                                        logic [ReadCountWidth-1:0] index);
+    logic [RowWidth-1:0] row;
+    if (kind == StepPick) begin
+      row = RowNear;
+    end else if (index == '0) begin
+      row = RowPredict;
+    end else if (kind == StepUpdate) begin
+      row = RowNear;
+    end else begin
+      case (index)
+        ReadCountWidth'(1): row = RowWindow;
+        ReadCountWidth'(2): row = RowNear;
+        ReadCountWidth'(3): row = RowAddr;
+        default:            row = RowList;
+      endcase
+    end
+    return row;
+  endfunction
+
 endpackage

@@ -263,7 +263,8 @@ module ovf_track_out
     assign is_end    = rec_end_i && fill_active_q && fill_write_q && (fill_client_q == ClientBits'(c));
     assign is_issued = (send_state_q == SendIdle) && pick_any_valid && (pick == ClientBits'(c));
     assign is_sent   = last_beat && (send_client_q == ClientBits'(c));
-    assign sending   = (send_state_q != SendIdle) && (send_client_q == ClientBits'(c));
+    // A record picked in the cycle of a clear is already committed to the bus
+    assign sending   = is_issued || ((send_state_q != SendIdle) && (send_client_q == ClientBits'(c)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -241,7 +241,7 @@ module tb_frame;
       if (compl_push) begin
         compl_log.push_back(compl_entry);
         compl_cycle.push_back(cycle);
-        if (rd_outstanding || wr_outstanding) begin
+        if (rd_outstanding || wr_outstanding || !out_idle) begin
           if (compl_entry.status inside {StatusBudget, StatusPartFault, StatusAborted}) begin
             fail("error completion while transfers are outstanding");
           end
@@ -329,8 +329,13 @@ module tb_frame;
   int            gate_count;
   int            first_round;
   logic          det_matched     [MaxDetections];
-  int            pending_records;
+  int            pending_records;  // queued, not started
+  logic          writer_busy;  // one record on the bus
+  int            writer_gap;
   int            drain_timer;
+  int            room_limit;  // records buffered, 0 for no limit
+  int            write_start_cycle[$];
+  int            clear_cycle     [$];
   int            client_clears;
   int            out_starts;
   int            step_done_cycle [            $];
@@ -363,6 +368,8 @@ module tb_frame;
       gate_count      <= 0;
       first_round     <= -1;
       pending_records <= 0;
+      writer_busy     <= 1'b0;
+      writer_gap      <= 0;
       drain_timer     <= 0;
       out_records     <= '0;
       npd_deleted     <= '0;
@@ -468,14 +475,22 @@ module tb_frame;
         for (int d = 0; d < MaxDetections; d++) det_matched[d] <= 1'b0;
       end
 
-      // Output record drain
-      if (pending_records > 0 && !(step_done && engine_step.kind inside {StepUpdate, StepBirth})) begin
+      // Output writer: one record on the bus at a time, a short gap between
+      // records, queued records dropped by a clear
+      writer_gap <= (writer_gap > 0) ? writer_gap - 1 : 0;
+      if (writer_busy) begin
         if (drain_timer >= drain_cycles) begin
-          drain_timer     <= 0;
-          pending_records <= pending_records - 1;
+          writer_busy <= 1'b0;
+          writer_gap  <= 2;
         end else begin
           drain_timer <= drain_timer + 1;
         end
+      end else if (pending_records > 0 && writer_gap == 0 && !client_clear
+                   && !(step_done && engine_step.kind inside {StepUpdate, StepBirth})) begin
+        writer_busy     <= 1'b1;
+        drain_timer     <= 0;
+        pending_records <= pending_records - 1;
+        write_start_cycle.push_back(cycle);
       end
       if (out_start) begin
         out_records <= '0;
@@ -483,10 +498,12 @@ module tb_frame;
         below_rmin  <= '0;
         births      <= '0;
         out_starts  <= out_starts + 1;
-        if (pending_records != 0) fail("output counters restarted with records pending");
+        if (!out_idle) fail("output counters restarted with records pending");
       end
       if (client_clear) begin
-        client_clears <= client_clears + 1;
+        client_clears   <= client_clears + 1;
+        pending_records <= 0;
+        clear_cycle.push_back(cycle);
         for (int s = FirstSlot; s <= LastSlot; s++) begin
           slot_valid[s] <= 1'b0;
           slot_live[s]  <= 1'b0;
@@ -501,9 +518,9 @@ module tb_frame;
     if (rst_n && step_valid && !step_valid_q) step_ask_cycle.push_back(cycle);
   end
 
-  assign out_idle       = (pending_records == 0);
-  assign wr_outstanding = (pending_records != 0);
-  assign out_room       = 1'b1;
+  assign out_idle       = (pending_records == 0) && !writer_busy;
+  assign wr_outstanding = writer_busy;
+  assign out_room       = (room_limit == 0) || (pending_records + int'(writer_busy) < room_limit);
   assign out_error      = 1'b0;
   assign out_overflow   = 1'b0;
 
@@ -647,6 +664,7 @@ module tb_frame;
     step_delay      = 3;
     grant_at_once   = 1'b0;
     drain_cycles    = 8;
+    room_limit      = 0;
     partition.first = SlotWidth'(FirstSlot);
     partition.last  = SlotWidth'(LastSlot);
     partition.base  = AddrWidth'(WindowBase);
@@ -667,6 +685,8 @@ module tb_frame;
     step_start_cycle.delete();
     step_done_cycle.delete();
     step_ask_cycle.delete();
+    write_start_cycle.delete();
+    clear_cycle.delete();
     bursts.delete();
     error_beat.delete();
     mem.delete();
@@ -963,7 +983,7 @@ module tb_frame;
   // responses (DR-4). Its beats must be dropped, its completion must wait for
   // them, and the next descriptor must read its own beats.
   task automatic test_budget_mid_load();
-    int beats_at_clear;
+    int beats_at_end;
     reset_bench();
     preset_tracks('{32, 33, 34, 35});
     latency_low  = 30;
@@ -980,14 +1000,14 @@ module tb_frame;
     window_rd_beats   = 0;
     window_load_beats = 0;
     window_open       = 1'b0;
-    // The window opens when the frame ends at its step boundary
+    // The window is open from the end at the step boundary to the completion
     wait (u_dut.load_kill);
+    beats_at_end = beats_loaded;
     @(posedge clk);
     @(negedge clk);
     window_open = 1'b1;
-    wait (client_clear);
+    wait_completions(1, 20_000, "budget mid-load");
     window_open = 1'b0;
-    beats_at_clear = beats_loaded;
     wait_completions(2, 20_000, "budget mid-load");
     expect_compl("budget mid-load", 0, 31, StatusBudget);
     expect_compl("budget mid-load", 1, 32, StatusOk);
@@ -1010,7 +1030,7 @@ module tb_frame;
              ));
       end
     end
-    if (beats_at_clear >= 400) fail("budget mid-load: the whole list was loaded");
+    if (beats_at_end >= 400) fail("budget mid-load: the whole list was loaded");
     if (client_clears != 1) fail($sformatf("budget mid-load: %0d clears", client_clears));
     if (window_rd_beats == 0 || window_load_beats != 0) begin
       fail($sformatf(
@@ -1020,7 +1040,7 @@ module tb_frame;
            ));
     end
     $display("budget mid-load: %0d beats loaded, %0d returned after the end and dropped",
-             beats_at_clear, window_rd_beats);
+             beats_at_end, window_rd_beats);
   endtask
 
   // A partition fault during the GATE pass
@@ -1044,6 +1064,124 @@ module tb_frame;
       if (step_log[i].kind inside {StepPick, StepUpdate, StepBirth}) begin
         fail("partition fault: steps ran after the fault");
         break;
+      end
+    end
+  endtask
+
+  // Budget ends a frame in its UPDATE pass with records still queued for the
+  // writer. The queued ones are dropped at the clear, the one on the bus
+  // finishes before the completion, and the next frame finds no tracks.
+  localparam int EndClearCycles = 4;  // last step end to the clear pulse
+
+  task automatic test_budget_in_update();
+    int last_done;
+    int queued_at_clear;
+    int starts_before;
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35, 36, 37, 38, 39});
+    drain_cycles = 80;
+    room_limit   = 3;
+    // SETUP, eight PREDICT and eight GATE steps make 660 cycles, so the
+    // fourth UPDATE passes the budget
+    base_desc(33, 64'h0001_2000, 4, 64'h0001_8000, 16, 660 + 3 * CyclesUpdate);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 4, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(34, 64'h0001_3000, 2, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 2, -1);
+    push_desc(64'h0001_0040, default_params());
+    wait (client_clear);
+    queued_at_clear = pending_records;
+    starts_before   = write_start_cycle.size();
+    last_done       = (step_done_cycle.size() > 0) ? step_done_cycle[$] : 0;
+    wait_completions(2, 20_000, "budget in update");
+    expect_compl("budget in update", 0, 33, StatusBudget);
+    expect_compl("budget in update", 1, 34, StatusOk);
+    if (queued_at_clear == 0) fail("budget in update: no record queued at the end");
+    if (clear_cycle.size() == 0 || clear_cycle[0] - last_done > EndClearCycles) begin
+      fail($sformatf("budget in update: clear %0d cycles after the last step",
+                     (clear_cycle.size() > 0) ? clear_cycle[0] - last_done : -1));
+    end
+    if (compl_log.size() > 1) begin
+      int starts_first;
+      if (compl_log[0].charge != 32'(660 + 4 * CyclesUpdate)) begin
+        fail($sformatf("budget in update: charge %0d", compl_log[0].charge));
+      end
+      starts_first = 0;
+      foreach (write_start_cycle[i]) begin
+        if (write_start_cycle[i] > clear_cycle[0] && write_start_cycle[i] < compl_cycle[0]) begin
+          fail($sformatf("budget in update: record started at %0d after the clear at %0d",
+                         write_start_cycle[i], clear_cycle[0]));
+        end
+        if (write_start_cycle[i] < compl_cycle[0]) starts_first++;
+      end
+      if (starts_first != starts_before) fail("budget in update: records started after the end");
+      if (compl_log[1].births != 16'd2 || compl_log[1].records != 16'd2) begin
+        fail($sformatf("budget in update: next frame births %0d records %0d, expected 2 2",
+                       compl_log[1].births, compl_log[1].records));
+      end
+      foreach (step_log[i]) begin
+        if (step_start_cycle[i] > compl_cycle[0] && step_log[i].kind == StepPredict) begin
+          fail("budget in update: next frame predicted a track of the ended frame");
+          break;
+        end
+      end
+      $display("budget in update: %0d records dropped, %0d written, completion %0d cycles after the clear",
+               queued_at_clear, starts_before, compl_cycle[0] - clear_cycle[0]);
+    end
+  endtask
+
+  // A partition fault while one frame drains and the next runs its PREDICT
+  // pass ends both with PART_FAULT, and the frame after them finds no tracks.
+  task automatic test_fault_in_drain();
+    int fault_cycle;
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35});
+    drain_cycles = 60;
+    base_desc(61, 64'h0001_2000, 3, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 3, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(62, 64'h0001_3000, 2, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 2, -1);
+    push_desc(64'h0001_0040, default_params());
+    base_desc(63, 64'h0001_3000, 2, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0080);
+    push_desc(64'h0001_0080, default_params());
+    wait (step_valid && step_req.kind == StepPredict && frame_ctx.desc.tag == 32'd62);
+    @(negedge clk);
+    if (pending_records == 0) fail("fault in drain: no record of the first frame queued");
+    part_fault  = 1'b1;
+    fault_cycle = cycle;
+    @(negedge clk);
+    part_fault = 1'b0;
+    wait_completions(3, 20_000, "fault in drain");
+    expect_compl("fault in drain", 0, 61, StatusPartFault);
+    expect_compl("fault in drain", 1, 62, StatusPartFault);
+    expect_compl("fault in drain", 2, 63, StatusOk);
+    if (compl_log.size() > 2) begin
+      int clear_after;
+      clear_after = -1;
+      foreach (clear_cycle[i]) begin
+        if (clear_after < 0 && clear_cycle[i] >= fault_cycle) clear_after = clear_cycle[i];
+      end
+      foreach (write_start_cycle[i]) begin
+        if (write_start_cycle[i] > clear_after && write_start_cycle[i] < compl_cycle[1]) begin
+          fail($sformatf("fault in drain: record started at %0d after the clear at %0d",
+                         write_start_cycle[i], clear_after));
+        end
+      end
+      if (compl_log[2].births != 16'd2 || compl_log[2].records != 16'd2) begin
+        fail($sformatf("fault in drain: last frame births %0d records %0d, expected 2 2",
+                       compl_log[2].births, compl_log[2].records));
+      end
+      foreach (step_log[i]) begin
+        if (step_start_cycle[i] > compl_cycle[1] && step_log[i].kind == StepPredict) begin
+          fail("fault in drain: last frame predicted an old track");
+          break;
+        end
       end
     end
   endtask
@@ -1273,6 +1411,8 @@ module tb_frame;
     test_det_read_error();
     test_budget_mid_load();
     test_part_fault();
+    test_budget_in_update();
+    test_fault_in_drain();
     test_soft_reset();
     test_overlap();
     test_full_partition();
