@@ -852,7 +852,7 @@ module tb_frame;
     tag  = 100;
 
     // Helper pattern: start from a good descriptor, break one thing
-    for (int test_case = 0; test_case < 24; test_case++) begin
+    for (int test_case = 0; test_case < 26; test_case++) begin
       ovf_status_e status;
       longint      push_addr;
       int          expected_tag;
@@ -927,9 +927,19 @@ module tb_frame;
           words[DescWordMagic] = 32'h0;
           params.k = 4'd0;
         end
-        default: begin
+        23: begin
           params.p0_vel = 32'h8000_0000;  // negative zero is not negative
           status = StatusOk;
+        end
+        24: begin
+          // A list that starts exactly at the window base is inside
+          words[DescWordDetLo] = 32'(WindowBase);
+          write_dets(WindowBase, 4, -1);
+          status = StatusOk;
+        end
+        default: begin
+          // One detection below the window base is outside
+          words[DescWordDetLo] = 32'(WindowBase - 16);
         end
       endcase
       write_desc(addr);
