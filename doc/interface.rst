@@ -159,7 +159,8 @@ Offset   Name           Access Reset        Description
                                             runs
 0x004    STATUS         RO     0            [0] frame in progress, [1] soft reset
                                             running, [6:4] descriptors queued,
-                                            [10:8] completions held, [12] IRQ_STATUS
+                                            [10:8] completions held, [12] IRQ_STATUS;
+                                            see below for bit 0
 0x008    DESC_LO        RW     0            Descriptor address, bits 31:0
 0x00C    DESC_HI        RW     0            Descriptor address, bits 63:32; a write
                                             pushes the descriptor
@@ -185,6 +186,10 @@ Offset   Name           Access Reset        Description
 0x064    R_MAX          RW     0x43480000   Maximum range (200.0 m)
 0x068    MNK            RW     0x00000332   [3:0] M, [7:4] N, [11:8] K
 ======== ============== ====== ============ ==========================================
+
+STATUS[0] reads 1 from the cycle a descriptor leaves the queue until its
+completion is held in the completion queue, so also during the descriptor
+read, the checks and the drain, and while a soft reset runs.
 
 All parameter registers hold binary32 values except MNK. Unused bits of CTRL,
 IRQ_ENABLE and MNK read zero. A write to COMPL_POP with an empty queue does
@@ -479,8 +484,12 @@ area only when OUT_CAP is not zero. A negative zero counts as zero, not as a
 negative value. A frame that ends in FETCH or CHECK runs no step, so its
 COMPL5 reads zero. A frame that ends
 with BUDGET or PART_FAULT starts no further burst, except a read already
-offered to the bus, and its completion is posted only after every read and
-write it had outstanding has returned. Read beats that arrive for an ended frame are discarded. Clearing a
+offered to the bus and an output record whose burst has already begun. Its
+output records that have not begun are dropped, and its completion is posted
+only after every read and write it had outstanding has returned. A partition
+fault ends with PART_FAULT both the client's running frame, at its next step
+boundary, and a frame of the same client that is still draining, and the
+next frame starts only after both have completed, with no tracks. Read beats that arrive for an ended frame are discarded. Clearing a
 client's tracks also clears its detection buffer and restarts its ID counter
 at 0. The descriptor that follows an error runs normally.
 
@@ -531,8 +540,9 @@ A soft reset of client ``c`` (CTRL[1]) affects that client alone:
 1. New pushes are refused at once, and STATUS[1] reads 1.
 2. The client's frame ends at its next step boundary, and no further reads or
    writes are issued for it.
-3. The block waits for the client's outstanding AXI transfers. Their data is
-   dropped, and RREADY and BREADY stay high.
+3. Output records whose burst has not begun are dropped. The block waits for
+   the client's outstanding AXI transfers, including a record burst already
+   begun. Read data is dropped, and RREADY and BREADY stay high.
 4. An ABORTED completion is posted for the frame in flight, if any, and for
    every queued descriptor, in queue order. Completions posted before stay in
    the queue. IRQ_STATUS is set.
