@@ -55,11 +55,10 @@ UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
 TOP_TESTS  := test-host test-e2e test-multi test-review test-ends
 
 # The top-level tests start once the testbench builds exist, so that no two
-# of them build the same testbench at once. The mutants of every unit run
-# beside them, once the unit tests have passed.
+# of them build the same testbench at once.
 test:
 	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b)))
-	$(MAKE) $(TOP_TESTS) mutants
+	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
 
 formal: formal-sched

@@ -21,13 +21,34 @@ Missed targets
   failure). Its next list can only load after its BIRTH pass, because each
   client has one detection buffer, and the deficit it keeps while waiting is
   capped at its weight times QUANTUM.
-* GATE steps of 32 candidates take up to 118 cycles against a budget of 90
+* GATE steps of 32 candidates take up to 123 cycles against a budget of 90
   (``make steps``). The engine overlaps batches, but the gate unit refills
   the residual latches only after each acknowledge, 16 cycles apart. A second
   latch set per lane would let the refill run ahead.
 * BIRTH steps take 69 cycles against a budget of 50 (``make steps``). The
   step waits for SINCOS and then for the track manager's finish phase of 22
   cycles, which does not overlap the engine's work.
+
+Not yet done
+------------
+
+* ``make synth`` has not completed on the full-size build. The flat run was
+  still in ABC mapping after more than 70 minutes and the hierarchical run
+  was stopped in Yosys optimization, so there is no cell count, area, macro
+  count or worst slack yet, and no failing path has been fixed from a timing
+  report. Paths found by reading the RTL were pipelined (the free-slot
+  search, the commit check behind PSLVERR and the measurement multiplier).
+* The adder of the third stage of the measurement unit's multiplier is 64
+  bits wide, and its depth depends on the adder structure that synthesis
+  chooses. It is unconfirmed at 80 MHz.
+* The microsequencer's fetch loop (hazard check, ROM and next-address
+  selection in one cycle) and the gate unit's fence search are long paths by
+  reading, unconfirmed by a timing report.
+* Line and branch coverage is not measured in CI.
+* The mutants run with ``make mutants`` (about four minutes on four jobs,
+  28 killed and 2 proved equivalent), not in CI. With them CI took more
+  than its ten minutes on this machine, so they were taken out of the CI
+  command until the test builds are faster.
 
 Verification gaps
 -----------------

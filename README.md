@@ -84,7 +84,32 @@ Yosys with `read_slang`, SymbiYosys, the IHP SG13G2 SRAM models under
 
 ## Results
 
-Results are filled in from the make targets that measured them.
+Each figure names the make target that measured it. Targets are the
+customer's figures or the plan's step budgets.
+
+| measure | result | target | make target |
+|---|---|---|---|
+| FMA against softfloat `f32_mulAdd`, result and flags | 307,596 vectors, 0 mismatches | bit exact | `test-fma` |
+| square root, reciprocal, reciprocal square root, atan2, sine, cosine | worst 0.51 ulp | 1 or 2 ulp | `test-meas` |
+| measurement call latency, MODEL / RSQRT / RECIP / SINCOS | 43 / 13 / 13 / 23 cycles | 48 / 16 / 16 / 40 | `test-meas` |
+| end-to-end scenarios against the float64 model | 17 scenarios, worst position error 0.018 mm | 1 cm | `test-e2e` |
+| parameter ends (1/64/256 and 4/64/256 builds) | 5 scenarios, worst position error 0.022 mm | 1 cm | `test-ends` |
+| frame of 256 tracks and 1,024 detections, spread ranges | 146,063 cycles | 200,000 | `perf` |
+| the same with clustered ranges (32 detections a window) | 161,137 cycles | 200,000 | `perf` |
+| the same with 32 groups of 8 contending tracks | 216,142 cycles (known issue) | 200,000 | `test-review` |
+| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.92 of the limit | 4 x alone + 2,000 | `test-multi` |
+| fair share at 4:2:1:1, normal and wide windows | worst -2.79 and +2.74 points | 5 points | `fairshare` |
+| completion latency against the specification's bound | worst 0.277 of the bound | 1.0 | `test-bound` |
+| SETUP / PREDICT / PICK | 57 / 228 / 10 cycles | 150 / 240 / 10 | `steps` |
+| GATE with 32 candidates / fewer | 123 / 67 cycles (known issue) | 90 | `steps` |
+| UPDATE hit / miss | 226 / 19 cycles | 240 / 40 | `steps` |
+| BIRTH | 69 cycles (known issue) | 50 | `steps` |
+| mutants | 30 drawn, 28 killed, 2 proved equivalent | no survivor | `mutants` |
+| partition guard proof | k-induction passes (unbounded) | | `formal` |
+| scheduler bound proof | bounded model check passes to depth 40 | | `formal` |
+
+The full-size design has not finished synthesis in the flow yet (see the
+known issues), so `make synth` has no figures here.
 
 ## Known issues
 
