@@ -50,6 +50,7 @@ include formal/formal.mk
 include syn/syn.mk
 include dv/perf/perf.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
 TOP_TESTS  := test-host test-e2e test-multi test-review test-ends

@@ -44,7 +44,13 @@ Not yet done
 * The microsequencer's fetch loop (hazard check, ROM and next-address
   selection in one cycle) and the gate unit's fence search are long paths by
   reading, unconfirmed by a timing report.
-* Line and branch coverage is not measured in CI.
+* Line and branch coverage is not measured in CI. ``make coverage`` runs
+  every suite on a coverage build (10 to 30 minutes). Its last complete run
+  measured 97.6% of lines and 95.5% of branches, but the target failed its
+  own check that the sources match the coverage data, and it has not passed
+  cleanly since. Verilator 5.052 counts no arm whose statement is a
+  ``return``, so 25 lines of select functions read as missed. No cover
+  points of a test plan exist yet.
 * The mutants run with ``make mutants`` (about four minutes on four jobs,
   28 killed and 2 proved equivalent), not in CI. With them CI took more
   than its ten minutes on this machine, so they were taken out of the CI

@@ -80,6 +80,8 @@ Yosys with `read_slang`, SymbiYosys, the IHP SG13G2 SRAM models under
 | `make test` | unit testbenches and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review` |
 | `make steps` | engine cycles per step kind at the top level against the plan's step budgets |
 | `make perf`, `make fairshare` | frame-time and fair-share targets (outside CI) |
+| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` against their tests (outside CI) |
+| `make coverage` | line and branch coverage of every suite (outside CI, see the known issues) |
 | `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
 
 ## Results
@@ -98,7 +100,7 @@ customer's figures or the plan's step budgets.
 | the same with clustered ranges (32 detections a window) | 161,137 cycles | 200,000 | `perf` |
 | the same with 32 groups of 8 contending tracks | 216,142 cycles (known issue) | 200,000 | `test-review` |
 | isolation beside three flooding and faulting clients | bit-identical, latency at most 0.92 of the limit | 4 x alone + 2,000 | `test-multi` |
-| fair share at 4:2:1:1, normal and wide windows | worst -2.79 and +2.74 points | 5 points | `fairshare` |
+| fair share at 4:2:1:1, normal and wide windows | worst +3.15 and -2.53 points | 5 points | `fairshare` |
 | completion latency against the specification's bound | worst 0.277 of the bound | 1.0 | `test-bound` |
 | SETUP / PREDICT / PICK | 57 / 228 / 10 cycles | 150 / 240 / 10 | `steps` |
 | GATE with 32 candidates / fewer | 123 / 67 cycles (known issue) | 90 | `steps` |
