@@ -1,115 +1,117 @@
-// Detection buffer of one client with load checks and the range fences.
+// Two detection buffers of one client with load checks and range fences.
 module ovf_det_store
   import ovf_pkg::*;
   import ovf_gate_pkg::*;
 #(
-  parameter ovf_cfg_t Cfg = OvfDefaultCfg
+  parameter ovf_cfg_t    Cfg         = OvfDefaultCfg,
+  parameter int unsigned ReadLatency = 2
 ) (
   input  logic                     clk_i,
   // Assertions disable on the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   input  logic                     rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                     clear_i,
-  input  f32_t                     r_min_i,
+  input  ovf_buffer_mask_t         clear_i,
+  input  f32_t                     r_min_i,             // limits of the loading frame
   input  f32_t                     r_max_i,
   input  logic                     load_start_i,
+  input  ovf_buffer_t              load_buffer_i,
   input  logic                     load_beat_valid_i,
+  input  ovf_buffer_t              load_beat_buffer_i,  // tag of the beat and of an error
   input  logic [             63:0] load_beat_i,
   input  logic                     load_error_i,
   output logic                     load_done_o,
+  output logic [DetCountWidth-1:0] rejected_o,          // of the buffer being loaded
+  input  ovf_buffer_t              run_buffer_i,
   output logic [DetCountWidth-1:0] stored_o,
-  output logic [DetCountWidth-1:0] rejected_o,
-  output f32_t                     fences_o        [FencesPerClient],
+  output f32_t                     fences_o             [FencesPerClient],
   input  logic                     rd_en_i,
   input  logic [     DetWidth-1:0] rd_addr_i,
   output ovf_det_t                 rd_data_o
 );
 
-  localparam int unsigned Detections = Cfg.Detections;
-  localparam int unsigned AddrBits   = $clog2(Detections);
-  localparam int unsigned Fences     = Detections / FenceStride;
-  localparam int unsigned FenceBits  = $clog2(FenceStride);
+  localparam int unsigned Detections     = Cfg.Detections;
+  localparam int unsigned AddrBits       = $clog2(Detections);
+  localparam int unsigned Fences         = Detections / FenceStride;
+  localparam int unsigned FenceBits      = $clog2(FenceStride);
   localparam int unsigned FenceIndexBits = $clog2(FencesPerClient);
+  localparam int unsigned DetBits        = $bits(ovf_det_t);
 
-  // LOAD STATE
-  logic                     second_beat_q;   // beat 1 of a detection is next
-  logic                     error_q;         // list rejected, later beats ignored
-  logic [     DetWidth-1:0] index_q;         // list index of the next detection
-  logic [DetCountWidth-1:0] stored_q;
-  logic [DetCountWidth-1:0] rejected_q;
+  // PER BUFFER
+  logic [DetCountWidth-1:0] stored_q   [DetBuffers];
+  logic [DetCountWidth-1:0] rejected_q [DetBuffers];
+  logic                     error_q    [DetBuffers];  // list rejected, later beats ignored
+  f32_t                     fences_q   [DetBuffers][FencesPerClient];
+
+  // LOAD IN PROGRESS
+  ovf_buffer_t              load_buffer_q;
+  logic                     second_beat_q;  // beat 1 of a detection is next
+  logic [     DetWidth-1:0] index_q;        // list index of the next detection
   f32_t                     last_range_q;
   f32_t                     range_q;
   f32_t                     azimuth_q;
-  logic                     first_ok_q;      // beat 0 passed its checks
-  f32_t                     fences_q [FencesPerClient];
+  logic                     first_ok_q;     // beat 0 passed its checks
 
   logic                     write_q;
+  ovf_buffer_t              write_buffer_q;
   logic [     AddrBits-1:0] write_addr_q;
   ovf_det_t                 write_data_q;
 
   // BEAT 0 CHECKS
-  f32_t beat_range;
-  f32_t beat_azimuth;
-  f32_t beat_doppler;
-  logic range_ok;
-  logic azimuth_ok;
-  logic order_ok;
-  logic first_ok;
-  logic accept;
-  logic full;
+  f32_t                     beat_range;
+  f32_t                     beat_azimuth;
+  f32_t                     beat_doppler;
+  logic [DetCountWidth-1:0] beat_stored;
+  logic                     beat_open;
+  logic                     range_ok;
+  logic                     azimuth_ok;
+  logic                     order_ok;
+  logic                     first_ok;
+  logic                     accept;
+  logic                     full;
 
   assign beat_range   = load_beat_i[31:0];
   assign beat_azimuth = load_beat_i[63:32];
   assign beat_doppler = load_beat_i[31:0];
+  assign beat_stored  = stored_q[load_beat_buffer_i];
+  assign beat_open    = load_beat_valid_i && !error_q[load_beat_buffer_i];
 
   assign range_ok = f32_is_finite(beat_range) && !f32_is_nan(r_min_i) && !f32_is_nan(r_max_i)
                   && f32_le(r_min_i, beat_range) && f32_le(beat_range, r_max_i);
   assign azimuth_ok = f32_is_finite(beat_azimuth) && (beat_azimuth[30:0] <= F32Pi[30:0]);
-  assign order_ok = (stored_q == '0) || f32_le(last_range_q, beat_range);
+  assign order_ok = (beat_stored == '0) || f32_le(last_range_q, beat_range);
   assign first_ok = range_ok && azimuth_ok && order_ok;
 
   // BEAT 1 DECISION
-  assign full   = stored_q >= DetCountWidth'(Detections);
+  assign full   = beat_stored >= DetCountWidth'(Detections);
   assign accept = first_ok_q && f32_is_finite(beat_doppler) && !full;
 
+  // SHARED LOAD STATE
+  // One list loads at a time, so the beat pairing and the order check are
+  // shared by the two buffers and restart with each load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      second_beat_q <= 1'b0;
-      error_q       <= 1'b0;
-      index_q       <= '0;
-      stored_q      <= '0;
-      rejected_q    <= '0;
-      last_range_q  <= '0;
-      range_q       <= '0;
-      azimuth_q     <= '0;
-      first_ok_q    <= 1'b0;
-      write_q       <= 1'b0;
-      write_addr_q  <= '0;
-      write_data_q  <= '0;
-      for (int f = 0; f < FencesPerClient; f++) begin
-        fences_q[f] <= F32PosInf;
-      end
+      load_buffer_q  <= '0;
+      second_beat_q  <= 1'b0;
+      index_q        <= '0;
+      last_range_q   <= '0;
+      range_q        <= '0;
+      azimuth_q      <= '0;
+      first_ok_q     <= 1'b0;
+      write_q        <= 1'b0;
+      write_buffer_q <= '0;
+      write_addr_q   <= '0;
+      write_data_q   <= '0;
     end else begin
       write_q <= 1'b0;
 
-      if (clear_i || load_start_i) begin
+      if (load_start_i) begin
+        load_buffer_q <= load_buffer_i;
         second_beat_q <= 1'b0;
-        error_q       <= 1'b0;
         index_q       <= '0;
-        stored_q      <= '0;
-        rejected_q    <= '0;
-        for (int f = 0; f < FencesPerClient; f++) begin
-          fences_q[f] <= F32PosInf;
-        end
-      end else if (load_error_i) begin
-        // The whole list counts as rejected, so nothing of it stays visible
-        error_q  <= 1'b1;
-        stored_q <= '0;
-        for (int f = 0; f < FencesPerClient; f++) begin
-          fences_q[f] <= F32PosInf;
-        end
-      end else if (load_beat_valid_i && !error_q) begin
+      end else if (clear_i[load_buffer_q]) begin
+        second_beat_q <= 1'b0;
+      end else if (beat_open) begin
         second_beat_q <= !second_beat_q;
         if (!second_beat_q) begin
           range_q    <= beat_range;
@@ -118,55 +120,134 @@ module ovf_det_store
         end else begin
           index_q <= index_q + 1'b1;
           if (accept) begin
-            write_q      <= 1'b1;
-            write_addr_q <= AddrBits'(stored_q);
-            write_data_q <= '{
+            write_q        <= 1'b1;
+            write_buffer_q <= load_beat_buffer_i;
+            write_addr_q   <= AddrBits'(beat_stored);
+            write_data_q   <= '{
               range:   range_q,
               azimuth: azimuth_q,
               doppler: beat_doppler,
               index:   index_q
             };
-            stored_q     <= stored_q + 1'b1;
-            last_range_q <= range_q;
-            if (stored_q[FenceBits-1:0] == '0) begin
-              fences_q[stored_q[FenceBits+:FenceIndexBits]] <= range_q;
-            end
-          end else begin
-            rejected_q <= rejected_q + 1'b1;
+            last_range_q   <= range_q;
           end
         end
       end
     end
   end
 
-  assign stored_o    = stored_q;
-  assign rejected_o  = rejected_q;
-  assign fences_o    = fences_q;
+  // BUFFER STATE
+  for (genvar b = 0; b < DetBuffers; b++) begin : g_state
+    logic beat_here;
+    logic open;
+
+    assign beat_here = load_beat_buffer_i == ovf_buffer_t'(b);
+    assign open      = load_start_i && load_buffer_i == ovf_buffer_t'(b);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stored_q[b]   <= '0;
+        rejected_q[b] <= '0;
+        error_q[b]    <= 1'b0;
+        for (int f = 0; f < FencesPerClient; f++) begin
+          fences_q[b][f] <= F32PosInf;
+        end
+      end else if (clear_i[b] || open) begin
+        stored_q[b]   <= '0;
+        rejected_q[b] <= '0;
+        error_q[b]    <= 1'b0;
+        for (int f = 0; f < FencesPerClient; f++) begin
+          fences_q[b][f] <= F32PosInf;
+        end
+      end else if (load_error_i && beat_here) begin
+        // The whole list counts as rejected, so nothing of it stays visible
+        error_q[b]  <= 1'b1;
+        stored_q[b] <= '0;
+        for (int f = 0; f < FencesPerClient; f++) begin
+          fences_q[b][f] <= F32PosInf;
+        end
+      end else if (beat_open && beat_here && second_beat_q) begin
+        if (accept) begin
+          stored_q[b] <= stored_q[b] + 1'b1;
+          if (stored_q[b][FenceBits-1:0] == '0) begin
+            fences_q[b][stored_q[b][FenceBits+:FenceIndexBits]] <= range_q;
+          end
+        end else begin
+          rejected_q[b] <= rejected_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rejected_o  = rejected_q[load_buffer_q];
+  assign stored_o    = stored_q[run_buffer_i];
+  assign fences_o    = fences_q[run_buffer_i];
   assign load_done_o = !load_beat_valid_i && !write_q;
 
-  // BUFFER
-  // Loads and association reads never overlap, so a write simply wins.
-  logic                 ram_req;
-  logic [AddrBits-1:0]  ram_addr;
-  logic [$bits(ovf_det_t)-1:0] ram_rdata;
+  // BUFFERS
+  // The loading frame writes one buffer while the running frame reads the
+  // other, so each macro sees a write or a read, never both.
+  logic [DetBits-1:0] ram_rdata [DetBuffers];
+  ovf_buffer_t        read_buffer_q;
 
-  assign ram_req  = write_q || rd_en_i;
-  assign ram_addr = write_q ? write_addr_q : AddrBits'(rd_addr_i);
+  for (genvar b = 0; b < DetBuffers; b++) begin : g_buffer
+    logic                write;
+    logic                read;
+    logic [AddrBits-1:0] addr;
 
-  ovf_sram_1p #(
-    .Depth (Detections),
-    .Width ($bits(ovf_det_t))
-  ) u_buffer (
-    .clk_i   (clk_i),
-    .req_i   (ram_req),
-    .we_i    (write_q),
-    .addr_i  (ram_addr),
-    .wdata_i (write_data_q),
-    .wmask_i ('1),
-    .rdata_o (ram_rdata)
-  );
+    assign write = write_q && write_buffer_q == ovf_buffer_t'(b);
+    assign read  = rd_en_i && run_buffer_i == ovf_buffer_t'(b);
+    assign addr  = write ? write_addr_q : AddrBits'(rd_addr_i);
 
-  assign rd_data_o = ovf_det_t'(ram_rdata);
+    ovf_sram_1p #(
+      .Depth (Detections),
+      .Width (DetBits)
+    ) u_buffer (
+      .clk_i   (clk_i),
+      .req_i   (write || read),
+      .we_i    (write),
+      .addr_i  (addr),
+      .wdata_i (write_data_q),
+      .wmask_i ('1),
+      .rdata_o (ram_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_buffer_q <= '0;
+    end else if (rd_en_i) begin
+      read_buffer_q <= run_buffer_i;
+    end
+  end
+
+  // READ DATA
+  // The macros put out data late in the cycle, so the default registers it
+  // before the gate unit sees it, at the cost of one more cycle.
+  if (ReadLatency == 2) begin : g_read_flop
+    logic     read_q;
+    ovf_det_t rd_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= rd_en_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_data_q <= '0;
+      end else if (read_q) begin
+        rd_data_q <= ovf_det_t'(ram_rdata[read_buffer_q]);
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+  end else begin : g_read_direct
+    assign rd_data_o = ovf_det_t'(ram_rdata[read_buffer_q]);
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -174,15 +255,26 @@ module ovf_det_store
   endclocking
   default disable iff (!rst_ni);
 
-  a_no_read_during_write: assert property (!(write_q && rd_en_i));
+  if (ReadLatency != 1 && ReadLatency != 2) begin : g_latency_check
+    $error("ReadLatency must be 1 or 2");
+  end
+
+  a_no_write_under_reader: assert property (write_q |-> !(rd_en_i && run_buffer_i == write_buffer_q));
+  a_beat_in_load_buffer: assert property (load_beat_valid_i |-> load_beat_buffer_i == load_buffer_q);
+  a_error_in_load_buffer: assert property (load_error_i |-> load_beat_buffer_i == load_buffer_q);
+  a_no_load_under_reader: assert property (load_start_i |-> !(rd_en_i && run_buffer_i == load_buffer_i));
   if (Detections < (1 << DetWidth)) begin : g_read_range
     a_read_in_range: assert property (rd_en_i |-> rd_addr_i < DetWidth'(Detections));
   end
-  a_stored_bound: assert property (stored_q <= DetCountWidth'(Detections));
-  a_fences_sorted: assert property (!error_q && stored_q != '0 |-> f32_le(fences_q[0], last_range_q));
-  if (Fences < FencesPerClient) begin : g_unused_fences
-    a_unused_fences: assert property (fences_q[Fences] == F32PosInf);
+  for (genvar b = 0; b < DetBuffers; b++) begin : g_buffer_checks
+    a_stored_bound: assert property (stored_q[b] <= DetCountWidth'(Detections));
+    if (Fences < FencesPerClient) begin : g_unused_fences
+      a_unused_fences: assert property (fences_q[b][Fences] == F32PosInf);
+    end
   end
+  a_fences_sorted: assert property (
+    !error_q[load_buffer_q] && stored_q[load_buffer_q] != '0
+    |-> f32_le(fences_q[load_buffer_q][0], last_range_q));
   a_beat_known: assert property (load_beat_valid_i |-> !$isunknown(load_beat_i));
 `endif
 

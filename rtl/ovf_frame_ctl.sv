@@ -24,7 +24,8 @@ module ovf_frame_ctl
   input  logic soft_reset_i,
   output logic soft_reset_busy_o,
   output logic client_clear_o,
-  input  logic part_fault_i,
+  input  logic access_refused_i,  // track access or write refused by the guard
+  input  logic read_refused_i,    // read burst refused by the guard
   output logic frame_busy_o,
   output logic has_work_o,
 
@@ -38,11 +39,17 @@ module ovf_frame_ctl
   input  logic         wr_outstanding_i,
 
   // Detection store
+  output ovf_buffer_mask_t         clear_buffers_o,
+  output f32_t                     load_r_min_o,
+  output f32_t                     load_r_max_o,
   output logic                     load_start_o,
+  output ovf_buffer_t              load_buffer_o,
   output logic                     load_beat_valid_o,
+  output ovf_buffer_t              load_beat_buffer_o,
   output logic [             63:0] load_beat_o,
   output logic                     load_error_o,
   input  logic                     load_done_i,
+  output ovf_buffer_t              run_buffer_o,
   input  logic [DetCountWidth-1:0] det_stored_i,
   input  logic [DetCountWidth-1:0] det_rejected_i,
 
@@ -149,10 +156,29 @@ module ovf_frame_ctl
   logic            [      DetWidth-1:0] birth_cursor_q;
   logic                                 fault_q;
 
-  // LOAD
-  logic                                 load_done_q;
-  logic                                 det_error_q;
-  logic            [ DetCountWidth-1:0] rejected_q;
+  // FRAME CONTEXTS
+  // The running frame owns run_buffer_q and the next frame the other buffer.
+  // Load results are kept per buffer, so they follow a frame when it is
+  // promoted.
+  ovf_buffer_t                          run_buffer_q;
+  ovf_buffer_t                          next_buffer;
+  logic                                 next_load_q;  // the next frame's LOAD has started
+  f32_t                                 load_r_min_q;
+  f32_t                                 load_r_max_q;
+  logic            [     AddrWidth-1:0] load_addr_q;
+  logic            [ DetCountWidth-1:0] load_count_q;
+  logic                                 access_fault_q;
+  logic                                 read_fault_q;
+  logic                                 next_load_start;
+  logic                                 load_idle;
+  ovf_buffer_t                          load_buffer;
+  ovf_buffer_mask_t                     load_kill;
+  ovf_buffer_mask_t                     load_done;
+  ovf_buffer_mask_t                     load_det_error;
+  ovf_buffer_mask_t                     load_fault;
+  logic            [ DetCountWidth-1:0] load_rejected [DetBuffers];
+  logic                                 run_load_done;
+  logic                                 run_load_fault;
 
   // COMPLETION AND SOFT RESET
   logic                                 drain_valid;
@@ -174,7 +200,6 @@ module ovf_frame_ctl
   logic            [              63:0] desc_beat;
   logic                                 desc_beat_error;
   logic                                 load_go;
-  logic                                 load_kill;
   logic                                 load_busy;
   logic                                 walk_start;
   logic                                 walk_prefetch;
@@ -211,11 +236,13 @@ module ovf_frame_ctl
     .desc_beat_o      (desc_beat),
     .desc_beat_error_o(desc_beat_error),
     .load_go_i        (load_go),
-    .load_addr_i      (run_ctx_q.desc.det_addr),
-    .load_beats_i     ({run_ctx_q.desc.det_count, 1'b0}),
+    .load_buffer_i    (load_buffer),
+    .load_addr_i      (load_addr_q),
+    .load_beats_i     ({load_count_q, 1'b0}),
     .load_kill_i      (load_kill),
     .load_busy_o      (load_busy),
     .load_beat_valid_o(load_beat_valid_o),
+    .load_beat_buffer_o(load_beat_buffer_o),
     .load_beat_o      (load_beat_o),
     .load_error_o     (load_error_o),
     .rd_req_valid_o   (rd_req_valid_o),
@@ -241,10 +268,11 @@ module ovf_frame_ctl
   );
 
   // NEXT DESCRIPTOR
-  // Fetched once the running frame's list is loaded, so the two never share
-  // the read port, and held checked until the running frame's BIRTH ends.
+  // Fetched once the running frame's list is loaded, so that one list at a
+  // time uses the read port, and held checked until the running frame's
+  // BIRTH ends. Its own list loads meanwhile.
   assign fetch_allowed = desc_valid_i && global_enable_i && reset_idle && next_empty
-                      && (!run_valid_q || load_done_q) && !(run_valid_q && run_phase_q == RunEnd);
+                      && (!run_valid_q || run_load_done) && !(run_valid_q && run_phase_q == RunEnd);
   assign desc_pop_o = fetch_allowed || reset_pop;
   assign desc_kill = reset_stop;
 
@@ -277,10 +305,54 @@ module ovf_frame_ctl
     .tag_o            (next_tag)
   );
 
+  // NEXT FRAME LOAD
+  // A refused read is known only to belong to the list in flight, because a
+  // client reads one list or one descriptor at a time.
+  assign next_buffer     = !run_buffer_q;
+  assign next_load_start = next_ok && !next_load_q && load_idle && reset_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_buffer_q   <= '0;
+      next_load_q    <= 1'b0;
+      load_r_min_q   <= '0;
+      load_r_max_q   <= '0;
+      load_addr_q    <= '0;
+      load_count_q   <= '0;
+      access_fault_q <= 1'b0;
+      read_fault_q   <= 1'b0;
+    end else begin
+      access_fault_q <= access_refused_i;
+      read_fault_q   <= read_refused_i;
+      if (next_load_start) begin
+        next_load_q  <= 1'b1;
+        load_r_min_q <= next_entry.params.r_min;
+        load_r_max_q <= next_entry.params.r_max;
+        load_addr_q  <= next_desc.det_addr;
+        load_count_q <= next_desc.det_count;
+      end
+      if (promote) begin
+        run_buffer_q <= next_buffer;
+        next_load_q  <= 1'b0;
+      end
+      if (next_release) begin
+        next_load_q <= 1'b0;
+      end
+    end
+  end
+
+  assign load_kill = {DetBuffers{!reset_idle}}
+                   | ((run_valid_q && run_phase_q == RunEnd) ? ovf_buffer_mask_t'(1) << run_buffer_q
+                                                             : '0);
+
+  assign run_load_done  = load_done[run_buffer_q];
+  assign run_load_fault = run_valid_q && load_fault[run_buffer_q];
+
   // RUNNING FRAME
-  assign promote = !run_valid_q && next_ok && reset_idle && !(drain_valid && drain_fault);
+  assign promote = !run_valid_q && next_ok && next_load_q && reset_idle
+                && !(drain_valid && drain_fault);
   assign budget_over = run_ctx_q.desc.budget != '0 && charge_q > run_ctx_q.desc.budget;
-  assign end_now = !reset_idle || fault_q || budget_over;
+  assign end_now = !reset_idle || fault_q || run_load_fault || budget_over;
   assign in_step = run_valid_q && seek_q inside {SeekRequest, SeekRun};
   assign step_end = seek_q == SeekRun && step_done_i;
   assign end_enter   = run_valid_q && end_now
@@ -496,7 +568,7 @@ module ovf_frame_ctl
         RunLoadWait: begin
           if (end_now) begin
             run_phase_q <= RunEnd;
-          end else if (load_done_q) begin
+          end else if (run_load_done) begin
             run_phase_q   <= RunGate;
             round_q       <= round_q + 1'b1;
             round_match_q <= 1'b0;
@@ -579,7 +651,7 @@ module ovf_frame_ctl
       assoc_start_q <= 1'b0;
       out_start_q   <= 1'b0;
     end else begin
-      assoc_start_q <= run_phase_q == RunLoadWait && !end_now && load_done_q;
+      assoc_start_q <= run_phase_q == RunLoadWait && !end_now && run_load_done;
       out_start_q   <= run_phase_q == RunOutWait && !end_now && !drain_valid;
     end
   end
@@ -588,24 +660,35 @@ module ovf_frame_ctl
   assign out_start_o   = out_start_q;
 
   // LOAD
-  // The list is read into the detection store beside the PREDICT pass.
+  // A list is read into its buffer as soon as its descriptor is checked,
+  // beside the passes of the running frame or its own PREDICT pass.
   ovf_frame_load u_load (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .start_i       (promote),
-    .stop_i        (run_phase_q == RunEnd),
-    .det_count_i   (run_ctx_q.desc.det_count),
+    .start_i       (next_load_start),
+    .buffer_i      (next_buffer),
+    .det_count_i   (next_desc.det_count),
+    .kill_i        (load_kill),
     .load_error_i  (load_error_o),
+    .error_buffer_i(load_beat_buffer_o),
+    .refused_i     (read_fault_q),
     .load_busy_i   (load_busy),
     .load_done_i   (load_done_i),
     .det_rejected_i(det_rejected_i),
     .load_go_o     (load_go),
     .load_start_o  (load_start_o),
-    .load_kill_o   (load_kill),
-    .done_o        (load_done_q),
-    .det_error_o   (det_error_q),
-    .rejected_o    (rejected_q)
+    .idle_o        (load_idle),
+    .buffer_o      (load_buffer),
+    .done_o        (load_done),
+    .det_error_o   (load_det_error),
+    .fault_o       (load_fault),
+    .rejected_o    (load_rejected)
   );
+
+  assign load_buffer_o = next_buffer;
+  assign load_r_min_o  = load_r_min_q;
+  assign load_r_max_o  = load_r_max_q;
+  assign run_buffer_o  = run_buffer_q;
 
   // DRAIN, COMPLETION AND SOFT RESET
   assign births_left = det_stored_i - pairs_q - births_q;
@@ -614,8 +697,8 @@ module ovf_frame_ctl
     drain_entry = '0;
     drain_entry.tag = run_ctx_q.desc.tag;
     drain_entry.status = StatusOk;
-    drain_entry.det_read_error = det_error_q;
-    drain_entry.rejected = 16'(rejected_q);
+    drain_entry.det_read_error = load_det_error[run_buffer_q];
+    drain_entry.rejected = 16'(load_rejected[run_buffer_q]);
     drain_entry.births_dropped = (!birth_end_q && birth_next_valid_i && !free_valid_i)
                                ? 16'(births_left) : '0;
     drain_entry.charge = charge_q;
@@ -633,6 +716,8 @@ module ovf_frame_ctl
     .run_entry_i      (run_entry),
     .end_enter_i      (end_enter),
     .promote_i        (promote),
+    .run_buffer_i     (run_buffer_q),
+    .run_fault_i      (run_load_fault),
     .run_fault_o      (fault_q),
     .birth_done_i     (birth_done),
     .drain_entry_i    (drain_entry),
@@ -649,7 +734,7 @@ module ovf_frame_ctl
     .reset_stop_o     (reset_stop),
     .run_release_o    (run_release),
     .soft_reset_busy_o(soft_reset_busy_o),
-    .part_fault_i     (part_fault_i),
+    .part_fault_i     (access_fault_q),
     .desc_busy_i      (desc_busy),
     .load_busy_i      (load_busy),
     .rd_outstanding_i (rd_outstanding_i),
@@ -664,6 +749,7 @@ module ovf_frame_ctl
     .drain_valid_o    (drain_valid),
     .drain_fault_o    (drain_fault),
     .client_clear_o   (client_clear_o),
+    .clear_buffers_o  (clear_buffers_o),
     .compl_push_o     (compl_push_o),
     .compl_entry_o    (compl_entry_o)
   );
@@ -706,6 +792,27 @@ module ovf_frame_ctl
   own_client_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_o |-> step_req_o.client == Client)
   else $error("step of another client");
+
+  running_list_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !load_idle && run_valid_q && load_buffer == run_buffer_q
+                   |-> run_phase_q inside {RunSetup, RunPredict, RunLoadWait, RunEnd})
+  else $error("running frame's list still loading after its PREDICT pass");
+
+  other_list_is_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !load_idle && run_valid_q && load_buffer != run_buffer_q |-> next_load_q)
+  else $error("list loading into a buffer that no frame owns");
+
+  beat_to_loading_buffer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_beat_valid_o |-> !load_idle && load_beat_buffer_o == load_buffer)
+  else $error("list beat outside the load of its buffer");
+
+  next_after_running_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   next_load_start && run_valid_q |-> run_load_done)
+  else $error("next list started before the running one was loaded");
 
   step_in_partition_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

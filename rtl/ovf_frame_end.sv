@@ -14,6 +14,8 @@ module ovf_frame_end
   input  ovf_compl_t run_entry_i,
   input  logic       end_enter_i,
   input  logic       promote_i,
+  input  ovf_buffer_t run_buffer_i,
+  input  logic       run_fault_i,    // refused read of the running frame's own list
   output logic       run_fault_o,
   input  logic       birth_done_i,
   input  ovf_compl_t drain_entry_i,
@@ -55,6 +57,7 @@ module ovf_frame_end
   output logic       drain_valid_o,
   output logic       drain_fault_o,
   output logic       client_clear_o,
+  output ovf_buffer_mask_t clear_buffers_o,
   output logic       compl_push_o,
   output ovf_compl_t compl_entry_o
 );
@@ -117,7 +120,8 @@ module ovf_frame_end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= 1'b0;
-    end else if (part_fault_i && (promote_i || (run_valid_i && !run_ended_i))) begin
+    end else if ((part_fault_i && (promote_i || (run_valid_i && !run_ended_i)))
+              || (run_fault_i && run_valid_i && !run_ended_i)) begin
       fault_q <= 1'b1;
     end else if (run_ended_i || !run_valid_i) begin
       fault_q <= 1'b0;
@@ -205,11 +209,21 @@ module ovf_frame_end
                     && (!run_valid_i || run_ended_i);
   assign reset_clear = reset_state_q == ResetStop && (!run_valid_i || run_ended_i);
 
+  // An early end clears the ended frame's buffer only, so a list already
+  // loaded for the next frame survives. A draining frame no longer owns a
+  // buffer, and a soft reset clears both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      client_clear_o <= 1'b0;
+      client_clear_o  <= 1'b0;
+      clear_buffers_o <= '0;
     end else begin
-      client_clear_o <= end_clear || drain_clear || reset_clear;
+      client_clear_o  <= end_clear || drain_clear || reset_clear;
+      clear_buffers_o <= '0;
+      if (reset_clear) begin
+        clear_buffers_o <= '1;
+      end else if (end_clear) begin
+        clear_buffers_o[run_buffer_i] <= 1'b1;
+      end
     end
   end
 

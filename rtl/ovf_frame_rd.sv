@@ -23,11 +23,13 @@ module ovf_frame_rd
 
   // Detection list
   input  logic                   load_go_i,          // pulse
+  input  ovf_buffer_t            load_buffer_i,
   input  logic [  AddrWidth-1:0] load_addr_i,
   input  logic [DetCountWidth:0] load_beats_i,
-  input  logic                   load_kill_i,
+  input  ovf_buffer_mask_t       load_kill_i,        // frames whose beats are dropped
   output logic                   load_busy_o,
   output logic                   load_beat_valid_o,
+  output ovf_buffer_t            load_beat_buffer_o,
   output logic [           63:0] load_beat_o,
   output logic                   load_error_o,       // pulse on the first error beat
 
@@ -51,6 +53,7 @@ module ovf_frame_rd
 
   typedef struct packed {
     kind_e                kind;
+    ovf_buffer_t          buffer;  // frame of a list burst
     logic [BeatWidth-1:0] beats;
   } entry_t;
 
@@ -68,6 +71,7 @@ module ovf_frame_rd
 
   // Detection list walk
   logic                          load_active_q;
+  ovf_buffer_t                   load_buffer_q;
   logic        [  AddrWidth-1:0] load_addr_q;
   logic        [DetCountWidth:0] load_left_q;
 
@@ -81,7 +85,10 @@ module ovf_frame_rd
   logic        [      Depth-1:0] desc_entries;
   logic        [      Depth-1:0] det_entries;
   logic        [      Depth-1:0] live;
+  logic        [      Depth-1:0] killed;
   logic        [  BeatWidth-1:0] load_burst;
+  logic                          walk_killed;
+  logic                          head_killed;
 
   assign head      = entry_q[head_q];
   assign head_last = (beat_q == head.beats - 1'b1);
@@ -92,7 +99,11 @@ module ovf_frame_rd
                            || (level_q == LevelWidth'(Depth));
     assign desc_entries[e] = live[e] && entry_q[e].kind == KindDesc;
     assign det_entries[e] = live[e] && entry_q[e].kind == KindDet;
+    assign killed[e]       = det_entries[e] && load_kill_i[entry_q[e].buffer];
   end
+
+  assign walk_killed = load_kill_i[load_buffer_q];
+  assign head_killed = load_kill_i[head.buffer];
 
   // ISSUE
   // A request is staged together with its FIFO entry and held until the
@@ -111,10 +122,11 @@ module ovf_frame_rd
         push_entry.beats = BeatWidth'(DescBeats);
         push_req.addr    = desc_addr_i;
         push_req.beats   = BeatWidth'(DescBeats);
-      end else if (load_active_q && !load_kill_i && load_left_q != '0) begin
-        push             = 1'b1;
-        push_entry.kind  = KindDet;
-        push_entry.beats = load_burst;
+      end else if (load_active_q && !walk_killed && load_left_q != '0) begin
+        push              = 1'b1;
+        push_entry.kind   = KindDet;
+        push_entry.buffer = load_buffer_q;
+        push_entry.beats  = load_burst;
         push_req.addr    = load_addr_q;
         push_req.beats   = load_burst;
       end
@@ -140,13 +152,15 @@ module ovf_frame_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_active_q <= 1'b0;
+      load_buffer_q <= '0;
       load_addr_q   <= '0;
       load_left_q   <= '0;
     end else if (load_go_i) begin
       load_active_q <= 1'b1;
+      load_buffer_q <= load_buffer_i;
       load_addr_q   <= load_addr_i;
       load_left_q   <= load_beats_i;
-    end else if (load_kill_i || beat_error_det) begin
+    end else if (walk_killed || beat_error_det) begin
       load_active_q <= 1'b0;
       load_left_q   <= '0;
     end else if (push && push_entry.kind == KindDet) begin
@@ -193,8 +207,8 @@ module ovf_frame_rd
       end else if (push && tail_q == PtrWidth'(e)) begin
         entry_q[e] <= push_entry;
         dead_q[e]  <= 1'b0;
-      end else if ((desc_kill_i && desc_entries[e])
-                || ((load_kill_i || beat_error_det) && det_entries[e])) begin
+      end else if ((desc_kill_i && desc_entries[e]) || killed[e]
+                || (beat_error_det && det_entries[e])) begin
         dead_q[e] <= 1'b1;
       end
     end
@@ -204,7 +218,7 @@ module ovf_frame_rd
   logic head_dead;
 
   assign head_dead = dead_q[head_q];
-  assign beat_error_det = rd_beat_valid_i && (level_q != '0) && !head_dead && !load_kill_i
+  assign beat_error_det = rd_beat_valid_i && (level_q != '0) && !head_dead && !head_killed
                        && head.kind == KindDet && rd_beat_i.error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,17 +227,19 @@ module ovf_frame_rd
       desc_beat_index_o <= '0;
       desc_beat_o       <= '0;
       desc_beat_error_o <= 1'b0;
-      load_beat_valid_o <= 1'b0;
-      load_beat_o       <= '0;
-      load_error_o      <= 1'b0;
+      load_beat_valid_o  <= 1'b0;
+      load_beat_buffer_o <= '0;
+      load_beat_o        <= '0;
+      load_error_o       <= 1'b0;
     end else begin
       desc_beat_valid_o <= rd_beat_valid_i && (level_q != '0) && !head_dead && !desc_kill_i
                          && head.kind == KindDesc;
       desc_beat_index_o <= beat_q[2:0];
       desc_beat_o <= rd_beat_i.data;
       desc_beat_error_o <= rd_beat_i.error;
-      load_beat_valid_o <= rd_beat_valid_i && (level_q != '0) && !head_dead && !load_kill_i
+      load_beat_valid_o <= rd_beat_valid_i && (level_q != '0) && !head_dead && !head_killed
                          && head.kind == KindDet && !rd_beat_i.error;
+      load_beat_buffer_o <= head.buffer;
       load_beat_o <= rd_beat_i.data;
       load_error_o <= beat_error_det;
     end
@@ -254,6 +270,24 @@ module ovf_frame_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_valid_o |-> rd_req_o.beats != '0 && rd_req_o.beats <= MaxBeats)
   else $error("read request of a bad length");
+
+  // A list beat reaches only the buffer of the burst that asked for it
+  beat_own_buffer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_beat_valid_i && level_q != '0 && head.kind == KindDet
+                   |=> !load_beat_valid_o || load_beat_buffer_o == $past(head.buffer))
+  else $error("list beat steered to another buffer");
+
+  killed_beat_dropped_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_beat_valid_i && level_q != '0 && (head_dead || head_killed)
+                   |=> !load_beat_valid_o && !load_error_o)
+  else $error("beat of an ended frame reached the store");
+
+  one_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_go_i |-> det_entries == '0 && !load_active_q)
+  else $error("list load started while another one is in flight");
 
   if (Depth != (1 << PtrWidth)) begin : g_depth_check
     $error("burst FIFO depth must be a power of two");

@@ -267,6 +267,13 @@ package ovf_pkg;
     ovf_params_t params;
   } ovf_frame_ctx_t;
 
+  // Detection buffers of a client. A frame is known by the buffer it loads
+  // into, from its LOAD to the end of its BIRTH pass.
+  localparam int unsigned DetBuffers = 2;
+
+  typedef logic [$clog2(DetBuffers)-1:0] ovf_buffer_t;
+  typedef logic [DetBuffers-1:0]         ovf_buffer_mask_t;
+
   // COMPLETION ENTRY (six words at RegComplBase)
   typedef enum logic [3:0] {
     StatusOk         = 4'd0,

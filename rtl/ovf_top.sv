@@ -119,6 +119,14 @@ module ovf_top
   logic [Clients-1:0]         load_done;
   logic [DetCountWidth-1:0]   det_stored [Clients];
   logic [DetCountWidth-1:0]   det_rejected [Clients];
+  ovf_buffer_mask_t           clear_buffers [Clients];
+  f32_t                       load_r_min [Clients];
+  f32_t                       load_r_max [Clients];
+  ovf_buffer_t                load_buffer [Clients];
+  ovf_buffer_t                load_beat_buffer [Clients];
+  ovf_buffer_t                run_buffer [Clients];
+  logic [Clients-1:0]         read_refused;
+  logic [Clients-1:0]         access_refused;
   f32_t                       fences [Clients][FencesPerClient];
   logic [Clients-1:0]         det_rd_en;
   logic [DetWidth-1:0]        det_rd_addr;
@@ -263,7 +271,8 @@ module ovf_top
       .soft_reset_i       (soft_reset[c]),
       .soft_reset_busy_o  (soft_reset_busy[c]),
       .client_clear_o     (client_clear[c]),
-      .part_fault_i       (part_fault[c]),
+      .access_refused_i   (access_refused[c]),
+      .read_refused_i     (read_refused[c]),
       .frame_busy_o       (frame_busy[c]),
       .has_work_o         (has_work[c]),
       .rd_req_valid_o     (rd_req_valid[c]),
@@ -273,11 +282,17 @@ module ovf_top
       .rd_beat_i          (rd_beat),
       .rd_outstanding_i   (rd_outstanding[c]),
       .wr_outstanding_i   (wr_outstanding[c]),
+      .clear_buffers_o    (clear_buffers[c]),
+      .load_r_min_o       (load_r_min[c]),
+      .load_r_max_o       (load_r_max[c]),
       .load_start_o       (load_start[c]),
+      .load_buffer_o      (load_buffer[c]),
       .load_beat_valid_o  (load_beat_valid[c]),
+      .load_beat_buffer_o (load_beat_buffer[c]),
       .load_beat_o        (load_beat[c]),
       .load_error_o       (load_error[c]),
       .load_done_i        (load_done[c]),
+      .run_buffer_o       (run_buffer[c]),
       .det_stored_i       (det_stored[c]),
       .det_rejected_i     (det_rejected[c]),
       .frame_ctx_o        (frame_ctx[c]),
@@ -309,26 +324,37 @@ module ovf_top
       .births_i           (births[c])
     );
 
+    // The gate unit samples read data one cycle after its read
     ovf_det_store #(
-      .Cfg (Cfg)
+      .Cfg         (Cfg),
+      .ReadLatency (1)
     ) u_det_store (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (client_clear[c]),
-      .r_min_i           (frame_ctx[c].params.r_min),
-      .r_max_i           (frame_ctx[c].params.r_max),
-      .load_start_i      (load_start[c]),
-      .load_beat_valid_i (load_beat_valid[c]),
-      .load_beat_i       (load_beat[c]),
-      .load_error_i      (load_error[c]),
-      .load_done_o       (load_done[c]),
-      .stored_o          (det_stored[c]),
-      .rejected_o        (det_rejected[c]),
-      .fences_o          (fences[c]),
-      .rd_en_i           (det_rd_en[c]),
-      .rd_addr_i         (det_rd_addr),
-      .rd_data_o         (det_rd_data[c])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_buffers[c]),
+      .r_min_i            (load_r_min[c]),
+      .r_max_i            (load_r_max[c]),
+      .load_start_i       (load_start[c]),
+      .load_buffer_i      (load_buffer[c]),
+      .load_beat_valid_i  (load_beat_valid[c]),
+      .load_beat_buffer_i (load_beat_buffer[c]),
+      .load_beat_i        (load_beat[c]),
+      .load_error_i       (load_error[c]),
+      .load_done_o        (load_done[c]),
+      .rejected_o         (det_rejected[c]),
+      .run_buffer_i       (run_buffer[c]),
+      .stored_o           (det_stored[c]),
+      .fences_o           (fences[c]),
+      .rd_en_i            (det_rd_en[c]),
+      .rd_addr_i          (det_rd_addr),
+      .rd_data_o          (det_rd_data[c])
     );
+
+    // Guard refusals by kind, so that a refused read is charged to the frame
+    // whose list it belongs to
+    assign read_refused[c]   = rd_chk_valid && !rd_chk_ok && rd_chk_client == ClientWidth'(c);
+    assign access_refused[c] = (trk_chk_valid && !trk_chk_ok && trk_chk_client == ClientWidth'(c))
+                             || (wr_chk_valid && !wr_chk_ok && wr_chk_client == ClientWidth'(c));
 
     // Any frame, queued descriptor or transfer keeps the partition locked
     assign client_busy[c] = client_enable[c] | frame_busy[c] | desc_valid[c]

@@ -1,4 +1,4 @@
-// Unit test of the detection store: load checks, fences and read back.
+// Unit test of the detection store: load checks, fences, two buffers and read back.
 module tb_det_store #(
   parameter bit Standalone = 1'b1
 );
@@ -21,14 +21,16 @@ module tb_det_store #(
 
   logic                     clk;
   logic                     rst_n;
-  logic                     clear;
+  ovf_buffer_mask_t         clear;
   f32_t                     r_min;
   f32_t                     r_max;
   logic                     load_start;
+  ovf_buffer_t              load_buffer;
   logic                     beat_valid;
   logic [63:0]              beat;
   logic                     load_error;
   logic                     load_done;
+  ovf_buffer_t              run_buffer;
   logic [DetCountWidth-1:0] stored;
   logic [DetCountWidth-1:0] rejected;
   f32_t                     fences [FencesPerClient];
@@ -45,17 +47,20 @@ module tb_det_store #(
   ) dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
-    .clear_i           (clear),
-    .r_min_i           (r_min),
-    .r_max_i           (r_max),
-    .load_start_i      (load_start),
-    .load_beat_valid_i (beat_valid),
-    .load_beat_i       (beat),
-    .load_error_i      (load_error),
-    .load_done_o       (load_done),
-    .stored_o          (stored),
-    .rejected_o        (rejected),
-    .fences_o          (fences),
+    .clear_i            (clear),
+    .r_min_i            (r_min),
+    .r_max_i            (r_max),
+    .load_start_i       (load_start),
+    .load_buffer_i      (load_buffer),
+    .load_beat_valid_i  (beat_valid),
+    .load_beat_buffer_i (load_buffer),
+    .load_beat_i        (beat),
+    .load_error_i       (load_error),
+    .load_done_o        (load_done),
+    .rejected_o         (rejected),
+    .run_buffer_i       (run_buffer),
+    .stored_o           (stored),
+    .fences_o           (fences),
     .rd_en_i           (rd_en),
     .rd_addr_i         (rd_addr),
     .rd_data_o         (rd_data)
@@ -130,59 +135,147 @@ module tb_det_store #(
     while (!load_done) @(posedge clk);
   endtask
 
+  // Read latency of the store, data registered after the macro
+  localparam int ReadCycles = 2;
+
   task automatic read_entry(input int addr, output ovf_det_t data);
     rd_en   <= 1'b1;
     rd_addr <= DetWidth'(addr);
     @(posedge clk);
     rd_en <= 1'b0;
-    @(posedge clk);
+    repeat (ReadCycles) @(posedge clk);
     data = rd_data;
   endtask
 
-  task automatic check_list();
-    int       kept;
-    int       dropped;
-    ovf_det_t data;
-    logic [31:0] fence_expect [FencesPerClient];
-    kept    = 0;
-    dropped = 0;
-    foreach (fence_expect[f]) fence_expect[f] = Inf;
+  // Expected contents of each buffer
+  ovf_det_t     expect_entry [DetBuffers][$];
+  int           expect_dropped [DetBuffers];
+  logic [31:0]  expect_fence [DetBuffers][FencesPerClient];
+
+  task automatic expect_list(input ovf_buffer_t buffer);
+    int kept;
+    kept = 0;
+    expect_entry[buffer].delete();
+    expect_dropped[buffer] = 0;
+    foreach (expect_fence[buffer][f]) expect_fence[buffer][f] = Inf;
     for (int i = 0; i < list_range.size(); i++) begin
       if (list_keep[i]) begin
-        if (kept % 32 == 0) fence_expect[kept / 32] = list_range[i];
-        read_entry(kept, data);
-        check(data.range == list_range[i] && data.azimuth == list_azimuth[i]
-              && data.doppler == list_doppler[i] && data.index == DetWidth'(i),
-              $sformatf("entry %0d holds %h %h %h %0d, list %0d: %h %h %h", kept, data.range,
-                        data.azimuth, data.doppler, data.index, i, list_range[i], list_azimuth[i], list_doppler[i]));
+        if (kept % 32 == 0) expect_fence[buffer][kept / 32] = list_range[i];
+        expect_entry[buffer].push_back('{
+          range:   list_range[i],
+          azimuth: list_azimuth[i],
+          doppler: list_doppler[i],
+          index:   DetWidth'(i)
+        });
         kept++;
       end else begin
-        dropped++;
+        expect_dropped[buffer]++;
       end
-    end
-    check(stored == DetCountWidth'(kept), $sformatf("stored %0d, expected %0d", stored, kept));
-    check(rejected == DetCountWidth'(dropped),
-          $sformatf("rejected %0d, expected %0d", rejected, dropped));
-    foreach (fence_expect[f]) begin
-      check(fences[f] == fence_expect[f],
-            $sformatf("fence %0d is %h, expected %h", f, fences[f], fence_expect[f]));
     end
   endtask
 
+  task automatic expect_empty(input ovf_buffer_t buffer);
+    expect_entry[buffer].delete();
+    expect_dropped[buffer] = 0;
+    foreach (expect_fence[buffer][f]) expect_fence[buffer][f] = Inf;
+  endtask
+
+  task automatic load_list(input ovf_buffer_t buffer, input int gap_percent);
+    load_buffer <= buffer;
+    expect_list(buffer);
+    send_list(gap_percent);
+    check(rejected == DetCountWidth'(expect_dropped[buffer]),
+          $sformatf("buffer %0d rejected %0d, expected %0d", buffer, rejected,
+                    expect_dropped[buffer]));
+  endtask
+
+  // Reads the whole buffer as the running frame's and checks count and fences
+  task automatic check_buffer(input ovf_buffer_t buffer);
+    ovf_det_t data;
+    run_buffer <= buffer;
+    @(posedge clk);
+    foreach (expect_entry[buffer][k]) begin
+      read_entry(k, data);
+      check(data == expect_entry[buffer][k],
+            $sformatf("buffer %0d entry %0d holds %h %h %h %0d, expected %h %h %h %0d", buffer, k,
+                      data.range, data.azimuth, data.doppler, data.index,
+                      expect_entry[buffer][k].range, expect_entry[buffer][k].azimuth,
+                      expect_entry[buffer][k].doppler, expect_entry[buffer][k].index));
+    end
+    check(stored == DetCountWidth'(expect_entry[buffer].size()),
+          $sformatf("buffer %0d stored %0d, expected %0d", buffer, stored,
+                    expect_entry[buffer].size()));
+    foreach (fences[f]) begin
+      check(fences[f] == expect_fence[buffer][f],
+            $sformatf("buffer %0d fence %0d is %h, expected %h", buffer, f, fences[f],
+                      expect_fence[buffer][f]));
+    end
+  endtask
+
+  // Running frame reads one buffer back to back while the other one loads.
+  // Every read must return the entry loaded before, and the count and
+  // fences seen by the gate unit must not move.
+  bit reader_on;
+  int reader_reads;
+
+  task automatic read_beside_load(input ovf_buffer_t buffer);
+    int          addr_pipe [ReadCycles + 1];
+    bit          valid_pipe [ReadCycles + 1];
+    logic [31:0] fence0;
+    int          count;
+    run_buffer <= buffer;
+    @(posedge clk);
+    count  = expect_entry[buffer].size();
+    fence0 = fences[0];
+    foreach (valid_pipe[i]) valid_pipe[i] = 0;
+    while (reader_on) begin
+      int addr;
+      addr = (count > 0) ? int'($urandom_range(count - 1)) : 0;
+      rd_en   <= count > 0;
+      rd_addr <= DetWidth'(addr);
+      for (int i = ReadCycles; i > 0; i--) begin
+        addr_pipe[i]  = addr_pipe[i-1];
+        valid_pipe[i] = valid_pipe[i-1];
+      end
+      addr_pipe[0]  = addr;
+      valid_pipe[0] = count > 0;
+      @(posedge clk);
+      if (valid_pipe[ReadCycles]) begin
+        reader_reads++;
+        check(rd_data == expect_entry[buffer][addr_pipe[ReadCycles]],
+              $sformatf("buffer %0d entry %0d changed during the other load", buffer,
+                        addr_pipe[ReadCycles]));
+      end
+      check(stored == DetCountWidth'(count) && fences[0] == fence0,
+            $sformatf("buffer %0d count or fence moved during the other load", buffer));
+    end
+    rd_en <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic rising_list(int count, real first, logic [31:0] doppler);
+    clear_list();
+    for (int i = 0; i < count; i++) push(f32(first + 0.5 * i), 32'h3e80_0000, doppler, 1);
+  endtask
+
   initial begin
-    errors     = 0;
-    cycle      = 0;
-    done       = 1'b0;
-    rst_n      = 1'b0;
-    clear      = 1'b0;
-    r_min      = 32'h3f80_0000;   // 1.0
-    r_max      = 32'h4348_0000;   // 200.0
-    load_start = 1'b0;
-    beat_valid = 1'b0;
-    beat       = '0;
-    load_error = 1'b0;
-    rd_en      = 1'b0;
-    rd_addr    = '0;
+    errors      = 0;
+    cycle       = 0;
+    done        = 1'b0;
+    rst_n       = 1'b0;
+    clear       = '0;
+    r_min       = 32'h3f80_0000;   // 1.0
+    r_max       = 32'h4348_0000;   // 200.0
+    load_start  = 1'b0;
+    load_buffer = '0;
+    run_buffer  = '0;
+    beat_valid  = 1'b0;
+    beat        = '0;
+    load_error  = 1'b0;
+    rd_en       = 1'b0;
+    rd_addr     = '0;
+    reader_on   = 0;
+    reader_reads = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -198,8 +291,8 @@ module tb_det_store #(
     push(32'h4040_0000, Inf,           32'h0000_0000, 0);   // infinite azimuth
     push(32'h4348_0000, 32'h0000_0000, 32'h0000_0000, 1);   // 200.0 at r_max
     push(32'h4348_0001, 32'h0000_0000, 32'h0000_0000, 0);   // just above r_max
-    send_list(0);
-    check_list();
+    load_list(0, 0);
+    check_buffer(0);
 
     // FENCES OVER A FULL LIST, RANDOM GAPS
     clear_list();
@@ -226,31 +319,79 @@ module tb_det_store #(
         end
       end
     end
-    send_list(30);
-    check_list();
+    load_list(1, 30);
+    check_buffer(1);
+    check_buffer(0);
 
-    // READ ERROR MARKS THE LIST REJECTED
-    clear_list();
-    for (int i = 0; i < 10; i++) push(f32(2.0 + i), 32'h0, 32'h0, 1);
-    send_list(0);
+    // NEXT LIST LOADS WHILE THE RUNNING ONE IS READ
+    // Each buffer checks the range limits of its own frame: the list loaded
+    // into buffer 0 keeps 1.0 to 20.0, the one into buffer 1 keeps 10.0 to
+    // 150.0 of the same ranges.
+    r_min = 32'h3f80_0000;   // 1.0
+    r_max = 32'h41a0_0000;   // 20.0
+    rising_list(80, 2.0, 32'hc040_0000);
+    foreach (list_range[i]) list_keep[i] = (2.0 + 0.5 * i) <= 20.0;
+    load_list(0, 20);
+    for (int round = 0; round < 2; round++) begin
+      ovf_buffer_t running;
+      ovf_buffer_t loading;
+      running = ovf_buffer_t'(round);
+      loading = !running;
+      r_min = round == 0 ? 32'h4120_0000 : 32'h3f80_0000;   // 10.0 or 1.0
+      r_max = round == 0 ? 32'h4316_0000 : 32'h4248_0000;   // 150.0 or 50.0
+      rising_list(200, 2.0 + round, f32(-1.0 - round));
+      foreach (list_range[i]) begin
+        real range;
+        range = 2.0 + round + 0.5 * i;
+        list_keep[i] = round == 0 ? (range >= 10.0 && range <= 150.0) : (range <= 50.0);
+      end
+      reader_on = 1;
+      fork
+        read_beside_load(running);
+        begin
+          load_list(loading, 25);
+          reader_on = 0;
+        end
+      join
+      check_buffer(loading);
+      check_buffer(running);
+    end
+    check(reader_reads > 200, $sformatf("only %0d reads beside the loads", reader_reads));
+    $display("two buffers: %0d reads of the running buffer beside the other load", reader_reads);
+
+    // READ ERROR MARKS ONE LIST REJECTED
+    // The error in the list of buffer 1 leaves buffer 0 as it was.
+    r_min = 32'h3f80_0000;
+    r_max = 32'h4348_0000;
+    rising_list(10, 2.0, 32'h0);
+    load_list(1, 0);
     @(posedge clk);
     load_error <= 1'b1;
     @(posedge clk);
     load_error <= 1'b0;
     @(posedge clk);
-    check(stored == '0, "stored count after a read error");
-    check(fences[0] == Inf, "fence after a read error");
+    expect_empty(1);
+    check_buffer(1);
+    check_buffer(0);
 
-    // CLEAR
-    clear_list();
-    for (int i = 0; i < 40; i++) push(f32(2.0 + i), 32'h0, 32'h0, 1);
-    send_list(10);
-    check_list();
-    clear <= 1'b1;
+    // CLEAR OF ONE BUFFER, THEN OF BOTH
+    rising_list(40, 2.0, 32'h0);
+    load_list(1, 10);
+    check_buffer(1);
+    clear <= 2'b01;
     @(posedge clk);
-    clear <= 1'b0;
+    clear <= '0;
     @(posedge clk);
-    check(stored == '0 && fences[0] == Inf && fences[1] == Inf, "state after clear");
+    expect_empty(0);
+    check_buffer(0);
+    check_buffer(1);
+    clear <= '1;
+    @(posedge clk);
+    clear <= '0;
+    @(posedge clk);
+    expect_empty(1);
+    check_buffer(1);
+    check_buffer(0);
 
     if (errors == 0) begin
       $display("TEST PASSED tb_det_store");

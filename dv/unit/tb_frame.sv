@@ -45,7 +45,8 @@ module tb_frame;
   logic                                soft_reset;
   logic                                soft_reset_busy;
   logic                                client_clear;
-  logic                                part_fault;
+  logic                                access_refused;
+  logic                                read_refused;
   logic                                frame_busy;
   logic                                has_work;
   logic                                rd_req_valid;
@@ -55,11 +56,17 @@ module tb_frame;
   ovf_rd_beat_t                        rd_beat;
   logic                                rd_outstanding;
   logic                                wr_outstanding;
+  ovf_buffer_mask_t                    clear_buffers;
+  f32_t                                load_r_min;
+  f32_t                                load_r_max;
   logic                                load_start;
+  ovf_buffer_t                         load_buffer;
   logic                                load_beat_valid;
+  ovf_buffer_t                         load_beat_buffer;
   logic            [             63:0] load_beat;
   logic                                load_error;
   logic                                load_done;
+  ovf_buffer_t                         run_buffer;
   logic            [DetCountWidth-1:0] det_stored;
   logic            [DetCountWidth-1:0] det_rejected;
   ovf_frame_ctx_t                      frame_ctx;
@@ -106,7 +113,8 @@ module tb_frame;
     .soft_reset_i      (soft_reset),
     .soft_reset_busy_o (soft_reset_busy),
     .client_clear_o    (client_clear),
-    .part_fault_i      (part_fault),
+    .access_refused_i  (access_refused),
+    .read_refused_i    (read_refused),
     .frame_busy_o      (frame_busy),
     .has_work_o        (has_work),
     .rd_req_valid_o    (rd_req_valid),
@@ -116,11 +124,17 @@ module tb_frame;
     .rd_beat_i         (rd_beat),
     .rd_outstanding_i  (rd_outstanding),
     .wr_outstanding_i  (wr_outstanding),
+    .clear_buffers_o   (clear_buffers),
+    .load_r_min_o      (load_r_min),
+    .load_r_max_o      (load_r_max),
     .load_start_o      (load_start),
+    .load_buffer_o     (load_buffer),
     .load_beat_valid_o (load_beat_valid),
+    .load_beat_buffer_o(load_beat_buffer),
     .load_beat_o       (load_beat),
     .load_error_o      (load_error),
     .load_done_i       (load_done),
+    .run_buffer_o      (run_buffer),
     .det_stored_i      (det_stored),
     .det_rejected_i    (det_rejected),
     .frame_ctx_o       (frame_ctx),
@@ -181,6 +195,8 @@ module tb_frame;
 
   burst_t bursts            [$];
   int     beats_after_clear;
+  longint refuse_addr;  // burst that the guard refuses, -1 for none
+  int     refusals;
 
   function automatic void write32(longint addr, logic [31:0] value);
     longint word;
@@ -197,8 +213,21 @@ module tb_frame;
       rd_req_ready  <= 1'b0;
       rd_beat_valid <= 1'b0;
       rd_beat       <= '0;
+      read_refused  <= 1'b0;
+      refusals      <= 0;
     end else begin
       rd_req_ready <= ($urandom_range(99) < ready_percent) && (bursts.size() < MaxPending);
+      if (rd_req_valid && rd_req_ready && longint'(rd_req.addr) == refuse_addr) begin
+        // Refused at the check: error beats in order, and the refusal pulse
+        // well ahead of them
+        for (int b = 0; b < int'(rd_req.beats); b++) begin
+          error_beat[(refuse_addr >> 3) + longint'(b)] = 1'b1;
+        end
+        read_refused <= 1'b1;
+        refusals     <= refusals + 1;
+      end else begin
+        read_refused <= 1'b0;
+      end
       if (rd_req_valid && rd_req_ready) begin
         burst_t burst;
         burst.addr  = longint'(rd_req.addr);
@@ -250,53 +279,63 @@ module tb_frame;
     end
   end
 
-  // DETECTION STORE STAND-IN
-  // A detection whose range word is NaN is rejected.
-  int          store_phase;
-  logic [31:0] store_range;
-  int          load_quiet;
-  int          beats_loaded;
-  logic        window_open = 1'b0;
-  int          window_rd_beats;
-  int          window_load_beats;
+  // DETECTION STORE
+  // The real store, read back at each BIRTH grant to see that the running
+  // frame finds its own list.
+  f32_t     fences [FencesPerClient];
+  logic     det_rd_en;
+  logic [DetWidth-1:0] det_rd_addr;
+  ovf_det_t det_rd_data;
+
+  ovf_det_store #(
+    .Cfg(Cfg)
+  ) u_store (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .clear_i           (clear_buffers),
+    .r_min_i           (load_r_min),
+    .r_max_i           (load_r_max),
+    .load_start_i      (load_start),
+    .load_buffer_i     (load_buffer),
+    .load_beat_valid_i (load_beat_valid),
+    .load_beat_buffer_i(load_beat_buffer),
+    .load_beat_i       (load_beat),
+    .load_error_i      (load_error),
+    .load_done_o       (load_done),
+    .rejected_o        (det_rejected),
+    .run_buffer_i      (run_buffer),
+    .stored_o          (det_stored),
+    .fences_o          (fences),
+    .rd_en_i           (det_rd_en),
+    .rd_addr_i         (det_rd_addr),
+    .rd_data_o         (det_rd_data)
+  );
+
+  int   beats_loaded;
+  int   buffer_writes [DetBuffers];
+  logic window_open = 1'b0;
+  int   window_rd_beats;
+  int   window_load_beats;
+  int   window_writes;
 
   always_ff @(posedge clk) begin
     if (window_open && rd_beat_valid) window_rd_beats <= window_rd_beats + 1;
     if (window_open && load_beat_valid) window_load_beats <= window_load_beats + 1;
+    if (window_open && u_store.write_q) window_writes <= window_writes + 1;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || client_clear) begin
-      det_stored   <= '0;
-      det_rejected <= '0;
-      store_phase  <= 0;
-      load_quiet   <= 0;
+    if (!rst_n) begin
       beats_loaded <= 0;
+      for (int b = 0; b < DetBuffers; b++) buffer_writes[b] <= 0;
     end else begin
-      load_quiet <= (load_quiet > 0) ? load_quiet - 1 : 0;
-      if (load_start) begin
-        det_stored   <= '0;
-        det_rejected <= '0;
-        store_phase  <= 0;
-        beats_loaded <= 0;
-      end else if (load_error) begin
-        det_stored <= '0;
-      end else if (load_beat_valid) begin
-        load_quiet   <= 2;
-        beats_loaded <= beats_loaded + 1;
-        if (store_phase == 0) begin
-          store_range <= load_beat[31:0];
-          store_phase <= 1;
-        end else begin
-          store_phase <= 0;
-          if (store_range == NanWord) det_rejected <= det_rejected + 1'b1;
-          else det_stored <= det_stored + 1'b1;
-        end
+      if (load_start) beats_loaded <= 0;
+      else if (load_beat_valid) beats_loaded <= beats_loaded + 1;
+      if (u_store.write_q) begin
+        buffer_writes[u_store.write_buffer_q] <= buffer_writes[u_store.write_buffer_q] + 1;
       end
     end
   end
-
-  assign load_done = (load_quiet == 0) && !load_beat_valid;
 
   // ENGINE, GATE AND TRACK STAND-INS
   // Per slot: flags of PREDICT, GATE steps per round, first-round hit, and
@@ -544,6 +583,37 @@ module tb_frame;
     end
   end
 
+  // BIRTH READ BACK
+  logic read_check_q [2];
+  int   read_marker_q [2];
+  int   birth_reads;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_rd_en        <= 1'b0;
+      det_rd_addr      <= '0;
+      read_check_q[0]  <= 1'b0;
+      read_check_q[1]  <= 1'b0;
+      birth_reads      <= 0;
+    end else begin
+      det_rd_en        <= step_grant && engine_step.kind == StepBirth;
+      det_rd_addr      <= engine_step.det;
+      read_marker_q[0] <= list_marker(longint'(frame_ctx.desc.det_addr));
+      read_check_q[0]  <= det_rd_en;
+      read_marker_q[1] <= read_marker_q[0];
+      read_check_q[1]  <= read_check_q[0];
+      if (read_check_q[1]) begin
+        birth_reads <= birth_reads + 1;
+        if (det_rd_data.doppler != integer_bits(read_marker_q[1])
+            || det_rd_data.range != integer_bits(2 + int'(det_rd_data.index))) begin
+          fail($sformatf("BIRTH read back: detection %0d range %h Doppler %h, running list %0d",
+                         det_rd_data.index, det_rd_data.range, det_rd_data.doppler,
+                         read_marker_q[1]));
+        end
+      end
+    end
+  end
+
   // SCENARIO HELPERS
   localparam logic [31:0] One = 32'h3f80_0000;
   localparam logic [31:0] Half = 32'h3f00_0000;
@@ -601,12 +671,18 @@ module tb_frame;
     return {1'b0, 8'(exponent + 127), 23'((value << (23 - exponent)) & 32'h007f_ffff)};
   endfunction
 
+  // Every list carries its own radial velocity, so a read back shows whose
+  // list a buffer holds
+  function automatic int list_marker(longint addr);
+    return int'((addr >> 12) & 255);
+  endfunction
+
   // Detection list with increasing ranges; listed indices get a NaN range
   function automatic void write_dets(longint addr, int count, int nan_index);
     for (int d = 0; d < count; d++) begin
       write32(addr + 16 * d, (d == nan_index) ? NanWord : integer_bits(2 + d));
       write32(addr + 16 * d + 4, 32'h3dcc_cccd);  // 0.1
-      write32(addr + 16 * d + 8, 32'hc040_0000);  // -3.0
+      write32(addr + 16 * d + 8, integer_bits(list_marker(addr)));
       write32(addr + 16 * d + 12, 32'h0);
     end
   endfunction
@@ -657,7 +733,8 @@ module tb_frame;
     rst_n           = 1'b0;
     global_enable   = 1'b1;
     soft_reset      = 1'b0;
-    part_fault      = 1'b0;
+    access_refused  = 1'b0;
+    refuse_addr     = -1;
     latency_low     = 4;
     latency_high    = 12;
     ready_percent   = 70;
@@ -1011,7 +1088,7 @@ module tb_frame;
     window_load_beats = 0;
     window_open       = 1'b0;
     // The window is open from the end at the step boundary to the completion
-    wait (u_dut.load_kill);
+    wait (u_dut.load_kill != '0);
     beats_at_end = beats_loaded;
     @(posedge clk);
     @(negedge clk);
@@ -1064,9 +1141,9 @@ module tb_frame;
     push_desc(64'h0001_0000, default_params());
     wait (step_valid && step_req.kind == StepGate);
     @(negedge clk);
-    part_fault = 1'b1;
+    access_refused = 1'b1;
     @(negedge clk);
-    part_fault = 1'b0;
+    access_refused = 1'b0;
     wait_completions(1, 5_000, "partition fault");
     expect_compl("partition fault", 0, 41, StatusPartFault);
     if (client_clears != 1) fail("partition fault: tracks not cleared");
@@ -1163,10 +1240,10 @@ module tb_frame;
     wait (step_valid && step_req.kind == StepPredict && frame_ctx.desc.tag == 32'd62);
     @(negedge clk);
     if (pending_records == 0) fail("fault in drain: no record of the first frame queued");
-    part_fault  = 1'b1;
+    access_refused = 1'b1;
     fault_cycle = cycle;
     @(negedge clk);
-    part_fault = 1'b0;
+    access_refused = 1'b0;
     wait_completions(3, 20_000, "fault in drain");
     expect_compl("fault in drain", 0, 61, StatusPartFault);
     expect_compl("fault in drain", 1, 62, StatusPartFault);
