@@ -355,8 +355,16 @@ and the completion:
 8. DRAIN and COMPLETE. Once every write response of the frame's records has
    returned, the completion is posted and IRQ_STATUS is set.
 
-Frames of one client run and complete in push order. The descriptor of the
-next frame may be read while the current one runs.
+Frames of one client run and complete in push order. Each client has two
+detection buffers, and a frame loads its list into the one that the client's
+previous frame does not use. As soon as a frame's list has been read, the next
+descriptor of the queue is read and checked, and its list is read at once into
+the other buffer while the current frame runs its passes. The next frame's
+SETUP starts when the current frame's BIRTH pass has ended, and the current
+frame's DRAIN and COMPLETE overlap the next frame's steps. The next frame is
+checked and validated against its own descriptor and parameter copy (R_MIN,
+R_MAX, BUDGET and OUT_CAP of one frame never apply to another), and it only
+ever reads its own list.
 
 Detection validation
 ~~~~~~~~~~~~~~~~~~~~
@@ -472,6 +480,8 @@ minimum range
 Output write answers an error    DRAIN     normal frame            OK with COMPL1[9]
 Charge passes BUDGET             any step  all cleared             BUDGET
 Access refused by the guard      any step  all cleared             PART_FAULT
+Detection read refused by the    LOAD      all cleared             PART_FAULT
+guard
 Soft reset                       any       all cleared             ABORTED for the frame
                                                                    in flight and every
                                                                    queued descriptor
@@ -486,12 +496,29 @@ COMPL5 reads zero. A frame that ends
 with BUDGET or PART_FAULT starts no further burst, except a read already
 offered to the bus and an output record whose burst has already begun. Its
 output records that have not begun are dropped, and its completion is posted
-only after every read and write it had outstanding has returned. A partition
-fault ends with PART_FAULT both the client's running frame, at its next step
-boundary, and a frame of the same client that is still draining, and the
-next frame starts only after both have completed, with no tracks. Read beats that arrive for an ended frame are discarded. Clearing a
-client's tracks also clears its detection buffer and restarts its ID counter
-at 0. The descriptor that follows an error runs normally.
+only after every read and write it had outstanding has returned. A refused
+track access or output write ends with PART_FAULT both the client's running
+frame, at its next step boundary, and a frame of the same client that is
+still draining, and the next frame starts only after both have completed,
+with no tracks. Read beats that arrive for an ended frame are discarded.
+Clearing a client's tracks also restarts its ID counter at 0. The descriptor
+that follows an error runs normally.
+
+An error of a LOAD belongs to the frame whose list is read, also when that
+list is read while the previous frame still runs:
+
+* A detection read that answers SLVERR or DECERR marks the whole list
+  rejected. The frame runs when its turn comes and completes OK with
+  COMPL1[8] set. The running frame is not affected.
+* A detection read refused by the guard sets FAULT[c] at once, but the frame
+  whose list it is ends with PART_FAULT only once it runs, at its next step
+  boundary (before its SETUP when the refusal came earlier), and the client's
+  tracks are then cleared. Another frame that runs or drains at the time of
+  the refusal completes normally.
+
+An early end of frame ``n`` (BUDGET or PART_FAULT) clears the client's tracks
+and frame ``n``'s detection buffer. A list already read, or being read, for
+frame ``n+1`` is kept, and frame ``n+1`` runs normally on it with no tracks.
 
 Scheduling
 ----------
@@ -504,6 +531,14 @@ positive. The cycles of a step are subtracted when it ends. A client with no
 ready step gives up its turn and keeps its deficit, capped at
 ``WEIGHT * QUANTUM``, while it has a frame in progress or queued. The deficit
 is cleared when the client has no work.
+
+A client is backlogged when it has a ready step whenever its turn comes.
+The fair-share target holds for backlogged clients. A client whose frames
+need fewer engine cycles than the reading of its next list takes at its
+share of the AXI reads is bounded by its reads, not by the scheduler, and
+cannot reach its weight share. Because the next list is read while the
+current frame runs, a client stays backlogged as long as its engine work of
+one frame lasts longer than the reading of the next list.
 
 The charge of a frame is the sum of the engine cycles of its own steps. A
 step's cycle count depends only on the client's own data, so the charge of a
@@ -521,7 +556,8 @@ Every track access carries its client and slot, and every AXI burst carries
 its client, first and last byte. The partition guard refuses an access that
 does not lie wholly inside the client's committed range. A refused access
 never reaches the track memory or the bus. It sets FAULT[c] and ends the
-client's frame with PART_FAULT. Other clients are not affected. The frame
+frame that made the access with PART_FAULT (see errors for a refused
+detection read). Other clients are not affected. The frame
 control checks every address against the window before it issues a burst, so
 a fault is seen only when a range is wrong in a way that the checks of CHECK
 did not catch.
@@ -546,7 +582,8 @@ A soft reset of client ``c`` (CTRL[1]) affects that client alone:
 4. An ABORTED completion is posted for the frame in flight, if any, and for
    every queued descriptor, in queue order. Completions posted before stay in
    the queue. IRQ_STATUS is set.
-5. The client's tracks, detection buffer and ID counter are cleared.
+5. The client's tracks, both detection buffers and its ID counter are
+   cleared, including a list already read for a queued frame.
 6. STATUS[1] returns to 0, and pushes are accepted again.
 
 Configuration, parameter and partition registers keep their values. A write
@@ -571,6 +608,10 @@ Concurrent requests
   clients is free.
 * Read beats of a frame that has ended are discarded. They never reach the
   next frame of the same client.
+* A soft reset while the next frame's list is read ends the reading at once.
+  The running frame and the next frame both receive ABORTED, in push order,
+  followed by every queued descriptor, and beats of the list that arrive
+  later are discarded. Neither buffer keeps a list.
 * Parameter writes during a frame affect only descriptors pushed later.
 * The order of AXI bursts between clients is free and depends on timing. The
   data written does not.

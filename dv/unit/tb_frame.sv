@@ -583,6 +583,33 @@ module tb_frame;
     end
   end
 
+  // LOAD, PROMOTION AND CLEAR MONITORS
+  int               load_start_cycle [$];
+  ovf_buffer_t      load_start_buffer[$];
+  int               promote_cycle    [$];
+  bit               promote_loaded   [$];  // the list was in before the frame ran
+  ovf_buffer_mask_t clear_mask       [$];
+  bit               clear_loading    [$];  // a list was in flight at the clear
+  int               load_error_cycle [$];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (load_start) begin
+        load_start_cycle.push_back(cycle);
+        load_start_buffer.push_back(load_buffer);
+      end
+      if (u_dut.promote) begin
+        promote_cycle.push_back(cycle);
+        promote_loaded.push_back(u_dut.load_done[u_dut.next_buffer]);
+      end
+      if (client_clear) begin
+        clear_mask.push_back(clear_buffers);
+        clear_loading.push_back(!u_dut.load_idle);
+      end
+      if (load_error) load_error_cycle.push_back(cycle);
+    end
+  end
+
   // BIRTH READ BACK
   logic read_check_q [2];
   int   read_marker_q [2];
@@ -764,6 +791,13 @@ module tb_frame;
     step_ask_cycle.delete();
     write_start_cycle.delete();
     clear_cycle.delete();
+    load_start_cycle.delete();
+    load_start_buffer.delete();
+    promote_cycle.delete();
+    promote_loaded.delete();
+    clear_mask.delete();
+    clear_loading.delete();
+    load_error_cycle.delete();
     bursts.delete();
     error_beat.delete();
     mem.delete();
@@ -1086,6 +1120,7 @@ module tb_frame;
     push_desc(64'h0001_0040, default_params());
     window_rd_beats   = 0;
     window_load_beats = 0;
+    window_writes     = 0;
     window_open       = 1'b0;
     // The window is open from the end at the step boundary to the completion
     wait (u_dut.load_kill != '0);
@@ -1119,11 +1154,12 @@ module tb_frame;
     end
     if (beats_at_end >= 400) fail("budget mid-load: the whole list was loaded");
     if (client_clears != 1) fail($sformatf("budget mid-load: %0d clears", client_clears));
-    if (window_rd_beats == 0 || window_load_beats != 0) begin
+    if (window_rd_beats == 0 || window_load_beats != 0 || window_writes != 0) begin
       fail($sformatf(
-           "budget mid-load: %0d beats returned after the end, %0d reached the store",
+           "budget mid-load: %0d beats returned after the end, %0d reached the store, %0d written",
            window_rd_beats,
-           window_load_beats
+           window_load_beats,
+           window_writes
            ));
     end
     $display("budget mid-load: %0d beats loaded, %0d returned after the end and dropped",
@@ -1481,6 +1517,308 @@ module tb_frame;
              pass_gaps);
   endtask
 
+
+  // TWO BUFFERS
+
+  localparam logic [31:0] Five = 32'h40a0_0000;
+  localparam logic [31:0] Six = 32'h40c0_0000;
+  localparam logic [31:0] Ten = 32'h4120_0000;
+
+  function automatic ovf_params_t range_params(logic [31:0] r_min, logic [31:0] r_max);
+    ovf_params_t p;
+    p = default_params();
+    p.r_min = r_min;
+    p.r_max = r_max;
+    return p;
+  endfunction
+
+  task automatic expect_counts(string name, int index, int rejected, int births, int dropped,
+                               bit read_error);
+    if (index >= compl_log.size()) return;
+    if (compl_log[index].rejected != 16'(rejected) || compl_log[index].births != 16'(births)
+        || compl_log[index].births_dropped != 16'(dropped)
+        || compl_log[index].det_read_error != read_error) begin
+      fail($sformatf(
+           "%s: completion %0d rejected %0d births %0d dropped %0d read error %0d, expected %0d %0d %0d %0d",
+           name, index, compl_log[index].rejected, compl_log[index].births,
+           compl_log[index].births_dropped, compl_log[index].det_read_error, rejected, births,
+           dropped, read_error));
+    end
+  endtask
+
+  // Index of the first SETUP after the given one, or the log size
+  function automatic int next_setup(int from);
+    for (int i = from + 1; i < step_log.size(); i++) begin
+      if (step_log[i].kind == StepSetup) return i;
+    end
+    return step_log.size();
+  endfunction
+
+  // Three frames with different range limits and budgets (DA-1). Each list
+  // loads while the frame before runs its passes, into the buffer that frame
+  // does not use, and each frame keeps its own limits and reads its own list.
+  // Frame 1 keeps ranges 2 to 6 of its 20, frame 2 ranges 5 to 10 of its 30,
+  // frame 3 all 10. The partition fills in frame 3.
+  task automatic test_next_load_beside_passes();
+    int reads_before;
+    reset_bench();
+    preset_tracks('{32, 33});
+    step_delay   = 60;
+    latency_low  = 20;
+    latency_high = 40;
+    drain_cycles = 30;
+    base_desc(101, 64'h0001_2000, 20, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 20, -1);
+    push_desc(64'h0001_0000, range_params(One, Six));
+    base_desc(102, 64'h0001_3000, 30, 64'h0001_9000, 8, 20_000);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 30, -1);
+    push_desc(64'h0001_0040, range_params(Five, Ten));
+    base_desc(103, 64'h0001_4000, 10, 64'h0001_a000, 16, 5_000);
+    write_desc(64'h0001_0080);
+    write_dets(64'h0001_4000, 10, -1);
+    push_desc(64'h0001_0080, default_params());
+    reads_before = birth_reads;
+    wait_completions(3, 40_000, "next load");
+    expect_compl("next load", 0, 101, StatusOk);
+    expect_compl("next load", 1, 102, StatusOk);
+    expect_compl("next load", 2, 103, StatusOk);
+    expect_counts("next load", 0, 15, 5, 0, 0);
+    expect_counts("next load", 1, 24, 6, 0, 0);
+    expect_counts("next load", 2, 0, 3, 7, 0);
+    if (birth_reads - reads_before != 14) begin
+      fail($sformatf("next load: %0d BIRTH read backs, expected 14", birth_reads - reads_before));
+    end
+    if (load_start_cycle.size() != 3 || promote_cycle.size() != 3) begin
+      fail($sformatf("next load: %0d loads and %0d promotions", load_start_cycle.size(),
+                     promote_cycle.size()));
+      return;
+    end
+    if (load_start_buffer[0] == load_start_buffer[1] || load_start_buffer[2] != load_start_buffer[0]) begin
+      fail("next load: a list did not go to the buffer its previous frame leaves free");
+    end
+    // Lists 2 and 3 start while the frame before is still before its BIRTH pass
+    for (int f = 1; f < 3; f++) begin
+      int birth_start;
+      birth_start = -1;
+      foreach (step_log[i]) begin
+        if (birth_start < 0 && step_log[i].kind == StepBirth && step_start_cycle[i] > promote_cycle[f-1]) begin
+          birth_start = step_start_cycle[i];
+        end
+      end
+      if (birth_start < 0 || load_start_cycle[f] > birth_start) begin
+        fail($sformatf("next load: list %0d started at %0d, the BIRTH pass before it at %0d", f + 1,
+                       load_start_cycle[f], birth_start));
+      end
+      if (!promote_loaded[f]) fail($sformatf("next load: frame %0d ran before its list was in", f + 1));
+    end
+    $display("next load: lists 2 and 3 started %0d and %0d cycles before their frames ran",
+             promote_cycle[1] - load_start_cycle[1], promote_cycle[2] - load_start_cycle[2]);
+  endtask
+
+  // Frame 1 runs four tracks with slow steps while frame 2's list loads.
+  // Variant 0 reads list 2 cleanly, variant 1 gets SLVERR on one of its beats,
+  // variant 2 has one of its bursts refused by the guard (DA-5). Frame 1 must
+  // complete the same way in all three. Frame 2 reports its own error when
+  // it runs, and frame 3 then runs normally.
+  ovf_compl_t baseline_compl;
+  string      baseline_steps[$];
+
+  task automatic run_next_error(int variant, bit flood);
+    string name;
+    int    first_setup;
+    int    second_setup;
+    string steps[$];
+    name = (variant == 0) ? "next list clean" : (variant == 1) ? "next list SLVERR" : "next list refused";
+    if (flood) name = {name, " slow grants"};
+    reset_bench();
+    preset_tracks('{32, 34, 36, 38});
+    step_delay   = flood ? 90 : 40;
+    latency_low  = 20;
+    latency_high = 40;
+    drain_cycles = 20;
+    base_desc(111, 64'h0001_2000, 6, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 6, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(112, 64'h0001_3000, 40, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 40, -1);
+    push_desc(64'h0001_0040, default_params());
+    base_desc(113, 64'h0001_4000, 3, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0080);
+    write_dets(64'h0001_4000, 3, -1);
+    push_desc(64'h0001_0080, default_params());
+    if (variant == 1) error_beat[(64'h0001_3000 >> 3) + 70] = 1'b1;
+    if (variant == 2) refuse_addr = 64'h0001_3100;
+    wait_completions(3, 40_000, name);
+    expect_compl(name, 0, 111, StatusOk);
+    expect_compl(name, 2, 113, StatusOk);
+    first_setup  = next_setup(-1);
+    second_setup = next_setup(first_setup);
+    for (int i = first_setup; i < second_setup; i++) steps.push_back(step_name(step_log[i]));
+    if (compl_log.size() < 3) return;
+    if (variant == 0 && !flood) begin
+      baseline_compl = compl_log[0];
+      baseline_steps = steps;
+      expect_compl(name, 1, 112, StatusOk);
+      expect_counts(name, 1, 0, 6, 34, 0);
+    end else begin
+      if (compl_log[0] != baseline_compl) fail($sformatf("%s: frame 1 completion differs", name));
+      if (steps != baseline_steps) fail($sformatf("%s: frame 1 steps differ", name));
+    end
+    if (variant == 1) begin
+      expect_compl(name, 1, 112, StatusOk);
+      expect_counts(name, 1, 40, 0, 0, 1);
+      if (load_error_cycle.size() != 1 || load_error_cycle[0] > compl_cycle[0]) begin
+        fail($sformatf("%s: read error not seen while frame 1 ran", name));
+      end
+    end
+    if (variant == 2) begin
+      int setups;
+      expect_compl(name, 1, 112, StatusPartFault);
+      if (refusals != 1 || load_start_cycle.size() < 2 || compl_cycle[0] < load_start_cycle[1] + 100) begin
+        fail($sformatf("%s: refusal not made while frame 1 ran", name));
+      end
+      setups = 0;
+      foreach (step_log[i]) if (step_log[i].kind == StepSetup) setups++;
+      if (setups != 2) fail($sformatf("%s: %0d SETUP steps, frame 2 must run none", name, setups));
+      if (client_clears != 1 || clear_cycle[0] < compl_cycle[0]) begin
+        fail($sformatf("%s: tracks must be cleared once, after frame 1 completed", name));
+      end
+      // Tracks were cleared, so frame 3 predicts nothing and births all three
+      expect_counts(name, 2, 0, 3, 0, 0);
+    end
+    $display("%s: frame 1 completed at %0d, frame 2 with status %0d", name, compl_cycle[0],
+             compl_log[1].status);
+  endtask
+
+  task automatic test_next_errors();
+    run_next_error(0, 0);
+    run_next_error(1, 0);
+    run_next_error(2, 0);
+    run_next_error(1, 1);
+    run_next_error(2, 1);
+  endtask
+
+  // Frame n ends early while the list of frame n+1 is loaded, or still
+  // loading. Only frame n's buffer is cleared and frame n+1 runs normally
+  // on its own list: its 12 detections (or the first 16 of 150) are born
+  // into the cleared partition.
+  task automatic run_end_with_next(int variant);
+    string name;
+    int    count;
+    name  = (variant == 0) ? "budget, next loaded" : (variant == 1) ? "fault, next loaded"
+                                                   : "budget, next loading";
+    count = (variant == 2) ? 150 : 12;
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35, 36, 37, 38, 39});
+    step_delay   = 30;
+    latency_low  = (variant == 2) ? 30 : 10;
+    latency_high = (variant == 2) ? 40 : 20;
+    // A budget of 760 passes in the third UPDATE step, one of 200 in the
+    // fourth PREDICT step
+    base_desc(121, 64'h0001_2000, 4, 64'h0001_8000, 16,
+              (variant == 1) ? 0 : (variant == 2) ? 200 : 760);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 4, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(122, 64'h0001_3000, count, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, count, -1);
+    push_desc(64'h0001_0040, default_params());
+    if (variant == 1) begin
+      wait (step_valid && step_req.kind == StepGate && step_req.slot == 36);
+      @(negedge clk);
+      access_refused = 1'b1;
+      @(negedge clk);
+      access_refused = 1'b0;
+    end
+    wait_completions(2, 40_000, name);
+    expect_compl(name, 0, 121, (variant == 1) ? StatusPartFault : StatusBudget);
+    expect_compl(name, 1, 122, StatusOk);
+    expect_counts(name, 1, 0, (count < 16) ? count : 16, (count < 16) ? 0 : count - 16, 0);
+    if (load_start_cycle.size() != 2 || clear_mask.size() != 1) begin
+      fail($sformatf("%s: %0d loads, %0d clears", name, load_start_cycle.size(), clear_mask.size()));
+      return;
+    end
+    if (clear_mask[0] != ovf_buffer_mask_t'(1) << load_start_buffer[0]) begin
+      fail($sformatf("%s: clear of buffers %b, frame 1 owns buffer %0d", name, clear_mask[0],
+                     load_start_buffer[0]));
+    end
+    if (variant != 2 && promote_loaded.size() > 1 && !promote_loaded[1]) begin
+      fail($sformatf("%s: the next list was not in before the end", name));
+    end
+    if (variant == 2 && !clear_loading[0]) begin
+      fail($sformatf("%s: the end came after the next list was in", name));
+    end
+  endtask
+
+  task automatic test_end_with_next();
+    run_end_with_next(0);
+    run_end_with_next(1);
+    run_end_with_next(2);
+  endtask
+
+  // Soft reset while frame 2's list loads beside frame 1: ABORTED for both
+  // and for the queued one, no beat of the dropped list reaches a buffer,
+  // both buffers are empty afterwards and a push after the reset runs.
+  task automatic test_reset_next_load();
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35});
+    step_delay   = 60;
+    latency_low  = 30;
+    latency_high = 40;
+    base_desc(131, 64'h0001_2000, 5, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 5, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(132, 64'h0001_3000, 150, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 150, -1);
+    push_desc(64'h0001_0040, default_params());
+    base_desc(133, 64'h0001_4000, 2, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0080);
+    push_desc(64'h0001_0080, default_params());
+    wait (load_start_cycle.size() == 2);
+    wait (beats_loaded >= 40);
+    @(negedge clk);
+    if (!u_dut.run_valid_q || u_dut.run_phase_q.name() == "RunBirth") begin
+      fail("reset next load: frame 1 no longer before its BIRTH pass");
+    end
+    soft_reset = 1'b1;
+    @(negedge clk);
+    soft_reset = 1'b0;
+    repeat (2) @(negedge clk);
+    window_rd_beats   = 0;
+    window_load_beats = 0;
+    window_writes     = 0;
+    window_open       = 1'b1;
+    wait (!soft_reset_busy);
+    window_open = 1'b0;
+    repeat (2) @(posedge clk);
+    if (compl_log.size() != 3) begin
+      fail($sformatf("reset next load: %0d completions, expected 3", compl_log.size()));
+    end
+    expect_compl("reset next load", 0, 131, StatusAborted);
+    expect_compl("reset next load", 1, 132, StatusAborted);
+    expect_compl("reset next load", 2, 0, StatusAborted);
+    if (window_rd_beats == 0 || window_load_beats != 0 || window_writes != 0) begin
+      fail($sformatf("reset next load: %0d beats after the reset, %0d reached the store, %0d written",
+                     window_rd_beats, window_load_beats, window_writes));
+    end
+    if (u_store.stored_q[0] != '0 || u_store.stored_q[1] != '0) fail("reset next load: a buffer kept its list");
+    base_desc(134, 64'h0001_4000, 4, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0800);
+    write_dets(64'h0001_4000, 4, -1);
+    push_desc(64'h0001_0800, default_params());
+    wait_completions(4, 10_000, "reset next load");
+    expect_compl("reset next load", 3, 134, StatusOk);
+    expect_counts("reset next load", 3, 0, 4, 0, 0);
+    $display("reset next load: %0d beats of the dropped list returned after the reset", window_rd_beats);
+  endtask
+
   // WATCHDOG
   initial begin
     #20_000_000;
@@ -1505,6 +1843,10 @@ module tb_frame;
     test_full_partition();
     test_global_enable();
     test_step_gaps();
+    test_next_load_beside_passes();
+    test_next_errors();
+    test_end_with_next();
+    test_reset_next_load();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
