@@ -4,7 +4,7 @@ module ovf_det_store
   import ovf_gate_pkg::*;
 #(
   parameter ovf_cfg_t    Cfg         = OvfDefaultCfg,
-  parameter int unsigned ReadLatency = 2
+  parameter int unsigned ReadLatency = 1
 ) (
   input  logic                     clk_i,
   // Assertions disable on the reset, which is not a synchronous use
@@ -222,8 +222,8 @@ module ovf_det_store
   end
 
   // READ DATA
-  // The macros put out data late in the cycle, so the default registers it
-  // before the gate unit sees it, at the cost of one more cycle.
+  // The macros put out data late in the cycle, so a latency of two registers
+  // it before the gate unit sees it.
   if (ReadLatency == 2) begin : g_read_flop
     logic     read_q;
     ovf_det_t rd_data_q;

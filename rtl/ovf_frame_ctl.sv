@@ -306,8 +306,6 @@ module ovf_frame_ctl
   );
 
   // NEXT FRAME LOAD
-  // A refused read is known only to belong to the list in flight, because a
-  // client reads one list or one descriptor at a time.
   assign next_buffer     = !run_buffer_q;
   assign next_load_start = next_ok && !next_load_q && load_idle && reset_idle;
 
@@ -661,7 +659,9 @@ module ovf_frame_ctl
 
   // LOAD
   // A list is read into its buffer as soon as its descriptor is checked,
-  // beside the passes of the running frame or its own PREDICT pass.
+  // beside the passes of the running frame or its own PREDICT pass. A refused
+  // read is charged to the list in flight, because a client reads one list
+  // or one descriptor at a time.
   ovf_frame_load u_load (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -718,6 +718,7 @@ module ovf_frame_ctl
     .promote_i        (promote),
     .run_buffer_i     (run_buffer_q),
     .run_fault_i      (run_load_fault),
+    .run_loaded_i     (run_load_done),
     .run_fault_o      (fault_q),
     .birth_done_i     (birth_done),
     .drain_entry_i    (drain_entry),

@@ -16,6 +16,7 @@ module ovf_frame_end
   input  logic       promote_i,
   input  ovf_buffer_t run_buffer_i,
   input  logic       run_fault_i,    // refused read of the running frame's own list
+  input  logic       run_loaded_i,   // the running frame's list is in, so it reads no more
   output logic       run_fault_o,
   input  logic       birth_done_i,
   input  ovf_compl_t drain_entry_i,
@@ -150,10 +151,13 @@ module ovf_frame_end
             end_settle_q <= SettleWidth'(SettleCycles - 1);
           end
         end
+        // Reads still outstanding after the list is in belong to the next
+        // frame, so they do not hold this completion.
         EndSettle: begin
           if (end_settle_q != '0) begin
             end_settle_q <= end_settle_q - 1'b1;
-          end else if (!load_busy_i && !rd_outstanding_i && !wr_outstanding_i && out_idle_i) begin
+          end else if ((run_loaded_i || (!load_busy_i && !rd_outstanding_i))
+                       && !wr_outstanding_i && out_idle_i) begin
             end_state_q <= EndPost;
           end
         end

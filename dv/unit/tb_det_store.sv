@@ -43,7 +43,8 @@ module tb_det_store #(
   bit done;
 
   ovf_det_store #(
-    .Cfg (Cfg)
+    .Cfg         (Cfg),
+    .ReadLatency (2)
   ) dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),

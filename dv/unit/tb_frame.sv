@@ -257,6 +257,7 @@ module tb_frame;
   ovf_desc_entry_t desc_queue [$];
   ovf_compl_t      compl_log  [$];
   int              compl_cycle[$];
+  bit              compl_loading[$];  // a list was in flight at the completion
 
   assign desc_valid = desc_queue.size() > 0;
   assign desc_entry = desc_valid ? desc_queue[0] : '0;
@@ -270,7 +271,11 @@ module tb_frame;
       if (compl_push) begin
         compl_log.push_back(compl_entry);
         compl_cycle.push_back(cycle);
-        if (rd_outstanding || wr_outstanding || !out_idle) begin
+        compl_loading.push_back(!u_dut.load_idle);
+        // Reads of the next frame's descriptor or list may still be in flight
+        if ((rd_outstanding && !u_dut.desc_busy
+             && !(!u_dut.load_idle && u_dut.load_buffer != u_dut.run_buffer_q))
+            || wr_outstanding || !out_idle) begin
           if (compl_entry.status inside {StatusBudget, StatusPartFault, StatusAborted}) begin
             fail("error completion while transfers are outstanding");
           end
@@ -288,7 +293,8 @@ module tb_frame;
   ovf_det_t det_rd_data;
 
   ovf_det_store #(
-    .Cfg(Cfg)
+    .Cfg        (Cfg),
+    .ReadLatency(2)
   ) u_store (
     .clk_i             (clk),
     .rst_ni            (rst_n),
@@ -785,6 +791,7 @@ module tb_frame;
     desc_queue.delete();
     compl_log.delete();
     compl_cycle.delete();
+    compl_loading.delete();
     step_log.delete();
     step_start_cycle.delete();
     step_done_cycle.delete();
@@ -1750,8 +1757,10 @@ module tb_frame;
     if (variant != 2 && promote_loaded.size() > 1 && !promote_loaded[1]) begin
       fail($sformatf("%s: the next list was not in before the end", name));
     end
-    if (variant == 2 && !clear_loading[0]) begin
-      fail($sformatf("%s: the end came after the next list was in", name));
+    // The ended frame's reads are done, so the next list does not hold its
+    // completion
+    if (variant == 2 && (!clear_loading[0] || !compl_loading[0])) begin
+      fail($sformatf("%s: the end or its completion came after the next list was in", name));
     end
   endtask
 
