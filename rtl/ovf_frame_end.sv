@@ -13,10 +13,10 @@ module ovf_frame_end
   input  logic       run_ended_i,   // stopped at a step boundary
   input  ovf_compl_t run_entry_i,
   input  logic       end_enter_i,
-  input  logic       promote_i,
+  input  logic        promote_i,
   input  ovf_buffer_t run_buffer_i,
-  input  logic       run_fault_i,    // refused read of the running frame's own list
-  input  logic       run_loaded_i,   // the running frame's list is in, so it reads no more
+  input  logic        run_fault_i,   // refused read of the running frame's own list
+  input  logic        run_loaded_i,  // its list is in, so it reads no more
   output logic       run_fault_o,
   input  logic       birth_done_i,
   input  ovf_compl_t drain_entry_i,
@@ -57,7 +57,7 @@ module ovf_frame_end
   // Results
   output logic       drain_valid_o,
   output logic       drain_fault_o,
-  output logic       client_clear_o,
+  output logic             client_clear_o,
   output ovf_buffer_mask_t clear_buffers_o,
   output logic       compl_push_o,
   output ovf_compl_t compl_entry_o
