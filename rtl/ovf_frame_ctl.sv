@@ -800,6 +800,11 @@ module ovf_frame_ctl
                    |-> run_phase_q inside {RunSetup, RunPredict, RunLoadWait, RunEnd})
   else $error("running frame's list still loading after its PREDICT pass");
 
+  two_frames_two_buffers_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_valid_q && next_load_q && !load_idle |-> load_buffer != run_buffer_q)
+  else $error("next frame loads into the running frame's buffer");
+
   other_list_is_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !load_idle && run_valid_q && load_buffer != run_buffer_q |-> next_load_q)
