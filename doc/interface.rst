@@ -345,8 +345,9 @@ and the completion:
 2. CHECK. The descriptor and the parameter copy are checked (see errors). A
    frame that fails here changes no state.
 3. SETUP. The frame constants are computed.
-4. LOAD and PREDICT. The detection list is read and each detection validated,
-   while every valid track of the client is predicted.
+4. LOAD and PREDICT. Every valid track of the client is predicted, while the
+   detection list is read and each detection validated. The list of a frame
+   that follows another one is usually read earlier (see below).
 5. ASSOCIATE. Detections are gated and associated with tracks.
 6. UPDATE. Every track is updated or coasts, its counters advance, and each
    surviving track emits its record.

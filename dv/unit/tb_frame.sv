@@ -197,6 +197,7 @@ module tb_frame;
   int     beats_after_clear;
   longint refuse_addr;  // burst that the guard refuses, -1 for none
   int     refusals;
+  int     refusal_cycle;
 
   function automatic void write32(longint addr, logic [31:0] value);
     longint word;
@@ -223,8 +224,9 @@ module tb_frame;
         for (int b = 0; b < int'(rd_req.beats); b++) begin
           error_beat[(refuse_addr >> 3) + longint'(b)] = 1'b1;
         end
-        read_refused <= 1'b1;
-        refusals     <= refusals + 1;
+        read_refused  <= 1'b1;
+        refusals      <= refusals + 1;
+        refusal_cycle <= cycle;
       end else begin
         read_refused <= 1'b0;
       end
@@ -1685,7 +1687,8 @@ module tb_frame;
     if (variant == 2) begin
       int setups;
       expect_compl(name, 1, 112, StatusPartFault);
-      if (refusals != 1 || load_start_cycle.size() < 2 || compl_cycle[0] < load_start_cycle[1] + 100) begin
+      if (refusals != 1 || promote_cycle.size() < 2 || refusal_cycle > promote_cycle[1]
+          || refusal_cycle > compl_cycle[0]) begin
         fail($sformatf("%s: refusal not made while frame 1 ran", name));
       end
       setups = 0;
