@@ -122,7 +122,7 @@ module ovf_frame_rd
         push_entry.beats = BeatWidth'(DescBeats);
         push_req.addr    = desc_addr_i;
         push_req.beats   = BeatWidth'(DescBeats);
-      end else if (load_active_q && !walk_killed && load_left_q != '0) begin
+      end else if (load_active_q && !walk_killed && !beat_error_det && load_left_q != '0) begin
         push              = 1'b1;
         push_entry.kind   = KindDet;
         push_entry.buffer = load_buffer_q;
@@ -208,7 +208,7 @@ module ovf_frame_rd
         entry_q[e] <= push_entry;
         dead_q[e]  <= 1'b0;
       end else if ((desc_kill_i && desc_entries[e]) || killed[e]
-                || (beat_error_det && det_entries[e])) begin
+                || (beat_error_det && det_entries[e] && entry_q[e].buffer == head.buffer)) begin
         dead_q[e] <= 1'b1;
       end
     end
