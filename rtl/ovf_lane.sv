@@ -1,4 +1,4 @@
-// One FMA lane of the matrix engine with its register file and residual latch.
+// One FMA lane of the matrix engine with its register file and residual latches.
 module ovf_lane
   import ovf_pkg::*;
 #(
@@ -18,6 +18,7 @@ module ovf_lane
     input  logic [         2:0] b_sel_i,
     input  logic [         2:0] c_sel_i,
     input  logic [         1:0] latch_word_i,
+    input  logic                latch_direct_i,    // operand from the set being taken
     input  logic                negate_product_i,
     input  logic                negate_addend_i,
     input  logic [RegWidth-1:0] wd_i,
@@ -27,9 +28,11 @@ module ovf_lane
     input  logic [RegWidth-1:0] bus_addr_i,
     input  logic                bus_read_i,
     output f32_t                bus_data_o,
-    // Residual latch
+    // Residual latches
     input  logic                res_write_i,
+    input  logic                res_set_i,
     input  logic                res_take_i,
+    input  logic                res_take_set_i,
     input  f32_t [         2:0] res_y_i,
     // Writeback
     output logic                wb_valid_o,
@@ -47,10 +50,12 @@ module ovf_lane
 
   localparam f32_t F32NegZero = 32'h8000_0000;
   localparam int unsigned LatchWords = 3;
+  localparam int unsigned LatchSets = 2;
 
   f32_t                regs_q     [        Regs];
-  f32_t [         2:0] latch_q;
+  f32_t [         2:0] latch_q    [   LatchSets];
   f32_t [         2:0] taken_q;
+  f32_t [         2:0] latch_src;
   logic [RegWidth-1:0] ra_eff;
   logic [RegWidth-1:0] wd_eff;
   f32_t                ra_data;
@@ -90,7 +95,10 @@ module ovf_lane
   assign ra_data    = read_port(ra_eff);
   assign rb_data    = read_port(rb_i);
   assign bus_data_o = read_port(bus_addr_i);
-  assign latch_data = (latch_word_i < 2'(LatchWords)) ? taken_q[latch_word_i] : F32PosZero;
+  // The instruction that takes a batch reads its set directly, because the
+  // working copy is written at the end of that cycle.
+  assign latch_src  = latch_direct_i ? latch_q[res_take_set_i] : taken_q;
+  assign latch_data = (latch_word_i < 2'(LatchWords)) ? latch_src[latch_word_i] : F32PosZero;
 
   function automatic f32_t pick(input logic [2:0] sel);
     unique case (sel)
@@ -156,12 +164,12 @@ module ovf_lane
       regs_q[dest_q[FmaLatency]] <= fma_result;
     end
     if (res_write_i) begin
-      latch_q <= res_y_i;
+      latch_q[res_set_i] <= res_y_i;
     end
-    // The batch is copied at its acknowledge, so the gate unit can refill the
-    // latch while the lane still works on the batch.
+    // The batch is copied at its acknowledge. The gate unit refills its set
+    // from then on and may fill the other set before the acknowledge.
     if (res_take_i) begin
-      taken_q <= latch_q;
+      taken_q <= latch_q[res_take_set_i];
     end
   end
 

@@ -115,6 +115,7 @@ module ovf_mx_engine
   logic            [                 2:0] b_sel;
   logic            [                 2:0] c_sel;
   logic            [                 1:0] latch_word;
+  logic                                   latch_direct;
   logic                                   negate_product;
   logic                                   negate_addend;
   logic            [        RegWidth-1:0] wd;
@@ -167,6 +168,10 @@ module ovf_mx_engine
   f32_t                                   ctx_word;
   logic            [        NumLanes-1:0] wb_valid;
   ovf_frame_ctx_t                         ctx;
+  logic                                   res_open;
+  logic                                   res_set;
+  logic                                   open_set_q;
+  logic                                   take_set_q;
 
   // Builds with fewer clients index their arrays with fewer bits
   assign client       = ClientIndexWidth'(step_q.client);
@@ -244,6 +249,7 @@ module ovf_mx_engine
       .b_sel_o         (b_sel),
       .c_sel_o         (c_sel),
       .latch_word_o    (latch_word),
+      .latch_direct_o  (latch_direct),
       .negate_product_o(negate_product),
       .negate_addend_o (negate_addend),
       .wd_o            (wd),
@@ -341,6 +347,7 @@ module ovf_mx_engine
         .b_sel_i         (b_sel),
         .c_sel_i         (c_sel),
         .latch_word_i    (latch_word),
+        .latch_direct_i  (latch_direct),
         .negate_product_i(negate_product),
         .negate_addend_i (negate_addend),
         .wd_i            (wd),
@@ -350,11 +357,37 @@ module ovf_mx_engine
         .bus_read_i      (issue && bus_src == BusLane && bus_idx[8:6] == LaneWidth'(l)),
         .bus_data_o      (lane_bus_data[l]),
         .res_write_i     (res_valid_i && (res_i.all_lanes || res_i.lane == LaneWidth'(l))),
+        .res_set_i       (res_set),
         .res_take_i      (batch_ack_o),
+        .res_take_set_i  (take_set_q),
         .res_y_i         (res_i.y),
         .wb_valid_o      (wb_valid[l]),
         .wb_data_o       (dist_o[l])
     );
+  end
+
+  // RESIDUAL LATCH SETS
+  // A residual for lane 0 or for all lanes starts a batch in the other set, so
+  // batch k of a step fills set k mod 2 and the gate unit can fill one batch
+  // ahead of the acknowledge.
+  assign res_open = res_valid_i && (res_i.all_lanes || res_i.lane == '0);
+  assign res_set  = res_open ? !open_set_q : open_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_set_q <= 1'b1;
+      take_set_q <= 1'b0;
+    end else if (accept) begin
+      open_set_q <= 1'b1;
+      take_set_q <= 1'b0;
+    end else begin
+      if (res_open) begin
+        open_set_q <= !open_set_q;
+      end
+      if (batch_ack_o) begin
+        take_set_q <= !take_set_q;
+      end
+    end
   end
 
   // DISTANCES
@@ -563,7 +596,7 @@ module ovf_mx_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_valid_o && trk_write |-> trk_row != '0);
 
-  // The gate unit holds at most two acknowledged GATE batches, and every one
+  // The gate unit holds at most three acknowledged GATE batches, and every one
   // of them receives its distances before the step ends.
   logic [1:0] dist_owed_q;
 
@@ -579,11 +612,34 @@ module ovf_mx_engine
 
   a_dist_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dist_valid_o |-> dist_owed_q != '0);
-  a_two_batches :
+  a_three_batches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    batch_ack_o && step_q.kind == StepGate |-> dist_owed_q < 2'd2);
+    batch_ack_o && step_q.kind == StepGate |-> dist_owed_q < 2'd3);
   a_dist_before_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_end |-> dist_owed_q == '0);
+  // A set is refilled only after its batch was taken
+  logic [1:0] set_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_full_q <= '0;
+    end else if (accept) begin
+      set_full_q <= '0;
+    end else begin
+      if (batch_ack_o) begin
+        set_full_q[take_set_q] <= 1'b0;
+      end
+      if (res_open) begin
+        set_full_q[res_set] <= 1'b1;
+      end
+    end
+  end
+
+  a_set_free_on_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_open |-> !set_full_q[res_set] || (batch_ack_o && take_set_q == res_set));
+  a_ack_set_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) batch_ack_o |-> set_full_q[take_set_q]);
   a_buf_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_capture |-> 32'(buf_word) < RowWords);
 `endif

@@ -35,6 +35,7 @@ module ovf_useq
     output logic           [          2:0] b_sel_o,
     output logic           [          2:0] c_sel_o,
     output logic           [          1:0] latch_word_o,
+    output logic                           latch_direct_o,
     output logic                           negate_product_o,
     output logic                           negate_addend_o,
     output logic           [ RegWidth-1:0] wd_o,
@@ -353,6 +354,7 @@ module ovf_useq
   assign b_sel_o          = ir_q.b_sel;
   assign c_sel_o          = ir_q.c_sel;
   assign latch_word_o     = ir_q.latch_word;
+  assign latch_direct_o   = ir_q.batch_ack;
   assign negate_product_o = ir_q.negate_product;
   assign negate_addend_o  = ir_q.negate_addend;
   assign wd_o             = ir_q.wd;

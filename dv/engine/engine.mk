@@ -11,9 +11,10 @@ ENGINE_SIM := $(ENGINE_BUILD)/obj/Vtb_engine
 .PHONY: test-engine lint-engine
 
 # Cycle figures come from the first run (calls at their latency limits), the
-# unit's own latencies and a gate that refills its latches at once. The last
-# run holds the track port off in 30% of the cycles.
-ENGINE_RUNS := limits:+stall=0 unit:+unit_latency fast:+fast_gate stall:+stall=30
+# unit's own latencies, a gate that refills its latches at once and a gate that
+# fills the second latch set ahead of the acknowledge. The last run holds the
+# track port off in 30% of the cycles.
+ENGINE_RUNS := limits:+stall=0 unit:+unit_latency fast:+fast_gate ahead:+ahead stall:+stall=30
 
 test-engine: $(ENGINE_SIM) $(ENGINE_CMD)
 	$(PYTHON) scripts/ucode_asm.py --check

@@ -19,6 +19,7 @@ module tb_engine;
   localparam int unsigned FinishUpdateLatency = 18;
   // Gate unit pacing
   localparam int unsigned GateMaxPending = 2;  // acknowledged batches without distances
+  localparam int unsigned AheadMaxPending = 3;  // the same for a gate that fills ahead
   localparam int unsigned GateLead = 8;  // step start to the first residual request
   localparam int unsigned GateTail = 3;  // last distance to gate_done
 
@@ -112,6 +113,8 @@ module tb_engine;
   int unsigned sincos_latency = MaxSincosLatency;
   int unsigned res_delay = ResidualLatency;
   int unsigned gate_lead = GateLead;
+  logic ahead = 1'b0;
+  int unsigned max_pending = GateMaxPending;
   logic [TrackRowWidth-1:0] mem[Slots][RowsPerSlot];
   int unsigned cycles_sum[string];
   int unsigned cycles_max[string];
@@ -343,7 +346,7 @@ module tb_engine;
       end
     end
     res_valid <= 1'b0;
-    while (gate_pending >= GateMaxPending) begin
+    while (gate_pending >= max_pending) begin
       @(posedge clk);
     end
     batch_valid <= 1'b1;
@@ -351,6 +354,74 @@ module tb_engine;
     batch_last  <= b.last;
     do @(posedge clk); while (!batch_ack);
     batch_valid <= 1'b0;
+  endtask
+
+  // A gate that fills ahead requests the residuals of a batch right after those
+  // of the batch before, but those of batch n only from the acknowledge of
+  // batch n-2 on. Each residual reaches the latches res_delay cycles after its
+  // request, and a batch is presented once its residuals are in.
+  typedef struct {
+    int unsigned         at;
+    logic [LaneWidth-1:0] lane;
+    f32_t                y[3];
+  } res_write_t;
+
+  res_write_t res_writes[$];
+  logic       res_driven = 1'b0;
+
+  always @(posedge clk) begin
+    res_driven <= 1'b0;
+    if (res_writes.size() != 0 && res_writes[0].at == cycle + 1) begin
+      res_driven    <= 1'b1;
+      res_valid     <= 1'b1;
+      res.y[0]      <= res_writes[0].y[0];
+      res.y[1]      <= res_writes[0].y[1];
+      res.y[2]      <= res_writes[0].y[2];
+      res.lane      <= res_writes[0].lane;
+      res.all_lanes <= 1'b0;
+      void'(res_writes.pop_front());
+    end else if (res_driven) begin
+      res_valid <= 1'b0;
+    end
+  end
+
+  task automatic offer_ahead(input batch_t offers[$]);
+    int unsigned acked = 0;
+    int unsigned request = 0;
+    int unsigned filled[$];
+    fork
+      begin
+        foreach (offers[n]) begin
+          while (n >= 2 && acked + 1 < n) begin
+            @(posedge clk);
+          end
+          if (request < cycle + 1) begin
+            request = cycle + 1;
+          end
+          for (int l = 0; l < NumLanes; l++) begin
+            if (offers[n].mask[l]) begin
+              res_writes.push_back('{at: request + res_delay, lane: LaneWidth'(l),
+                                     y: offers[n].y[l]});
+              request++;
+            end
+          end
+          filled.push_back(request - 1 + res_delay);
+        end
+      end
+      begin
+        foreach (offers[n]) begin
+          while (filled.size() <= n || cycle < filled[n] || gate_pending >= max_pending) begin
+            @(posedge clk);
+          end
+          batch_valid <= 1'b1;
+          batch_mask  <= offers[n].mask;
+          batch_last  <= offers[n].last;
+          do @(posedge clk); while (!batch_ack);
+          batch_valid <= 1'b0;
+          acked++;
+        end
+      end
+    join
   endtask
 
   task automatic gate_done_pulse();
@@ -386,8 +457,12 @@ module tb_engine;
             end
           end
           begin
-            foreach (offers[n]) begin
-              offer_batch(offers[n], 1'b0);
+            if (ahead) begin
+              offer_ahead(offers);
+            end else begin
+              foreach (offers[n]) begin
+                offer_batch(offers[n], 1'b0);
+              end
             end
           end
         join
@@ -682,6 +757,10 @@ module tb_engine;
       rsqrt_latency  = UnitRsqrtLatency;
       sqrt_latency   = UnitSqrtLatency;
       sincos_latency = UnitSincosLatency;
+    end
+    if ($test$plusargs("ahead")) begin
+      ahead       = 1'b1;
+      max_pending = AheadMaxPending;
     end
     if ($test$plusargs("fast_gate")) begin
       res_delay = 0;

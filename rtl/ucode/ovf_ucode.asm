@@ -309,15 +309,17 @@ PREDICT:
 .def GU2 lambda b: 6 * b + 4
 .def GU3 lambda b: 6 * b + 5
 .def GV3 lambda b: 12 + b
-# u = M y by dependency level, then d2 = |u|^2. Every latch word is read in
-# the first two levels, before the next batch is acknowledged.
-.def GL0 lambda b: ['fma=all d=%d a=y0 b=bus c=zero bus=I11' % GU1(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M21' % GT2(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M31' % GT3(b), 'fma=all d=%d a=y2 b=bus c=zero bus=I33' % GV3(b)]
-.def GL1 lambda b: ['fma=all d=%d a=y1 b=bus c=%d bus=I22' % (GU2(b), GT2(b)), 'fma=all d=%d a=y1 b=bus c=%d bus=M32' % (GT3(b), GT3(b)), 'fma=all d=%d a=%d b=%d c=zero' % (GD(b), GU1(b), GU1(b))]
-.def GL2 lambda b: ['fma=all d=%d a=%d b=one c=%d' % (GU3(b), GT3(b), GV3(b)), 'fma=all d=%d a=%d b=%d c=%d' % (GD(b), GU2(b), GU2(b), GD(b))]
-.def GL3 lambda b: ['fma=all d=%d a=%d b=%d c=%d dist' % (GD(b), GU3(b), GU3(b), GD(b))]
-# Second half of batch p beside the first half of batch n
-.def OVERLAP lambda n, p: GL0(n) + GL2(p) + GL1(n) + GL3(p)
-.def DRAIN lambda n: GL2(n) + GL3(n)
+# u = M y, then d2 = |u|^2. The first level reads y0 and y2, the second y1.
+.def GA lambda b: ['fma=all d=%d a=y0 b=bus c=zero bus=I11' % GU1(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M21' % GT2(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M31' % GT3(b), 'fma=all d=%d a=y2 b=bus c=zero bus=I33' % GV3(b)]
+.def GB lambda b: ['fma=all d=%d a=y1 b=bus c=%d bus=I22' % (GU2(b), GT2(b)), 'fma=all d=%d a=y1 b=bus c=%d bus=M32' % (GT3(b), GT3(b)), 'fma=all d=%d a=%d b=%d c=zero' % (GD(b), GU1(b), GU1(b))]
+.def GC lambda b: ['fma=all d=%d a=%d b=one c=%d' % (GU3(b), GT3(b), GV3(b)), 'fma=all d=%d a=%d b=%d c=%d' % (GD(b), GU2(b), GU2(b), GD(b))]
+.def GE lambda b: ['fma=all d=%d a=%d b=%d c=%d dist' % (GD(b), GU3(b), GU3(b), GD(b))]
+# One batch every ten instructions without a stall: batch n beside the end of
+# batch p. The acknowledge rides on the first instruction, which reads its
+# latch set directly.
+.def BODY lambda n, p: GA(n)[:3] + GC(p) + GA(n)[3:] + GB(n) + GE(p)
+.def FIRST lambda n: GA(n)[:3] + GA(n)[3:] + GB(n)
+.def DRAIN lambda n: GC(n) + GE(n)
 
 GATE:
   trd=(11,1)
@@ -325,32 +327,32 @@ GATE:
 
   # batches
   wbatch=GATE_END
-  wlast=GATE_LAST_0 ack
-.for op in GL0(0) + GL1(0)
+  {FIRST(0)[0]} wlast=GATE_LAST_0 ack
+.for op in FIRST(0)[1:]
   {op}
 .end
 GATE_LOOP:
-  wlast=GATE_LAST_1 ack
-.for op in OVERLAP(1, 0)
+  {BODY(1, 0)[0]} wlast=GATE_LAST_1 ack
+.for op in BODY(1, 0)[1:]
   {op}
 .end
-  wlast=GATE_LAST_2 ack
-.for op in OVERLAP(0, 1)[:-1]
+  {BODY(0, 1)[0]} wlast=GATE_LAST_2 ack
+.for op in BODY(0, 1)[1:-1]
   {op}
 .end
-  {OVERLAP(0, 1)[-1]} jmp=GATE_LOOP
+  {BODY(0, 1)[-1]} jmp=GATE_LOOP
 GATE_LAST_0:
-.for op in (GL0(0) + GL1(0) + DRAIN(0))[:-1]
+.for op in (FIRST(0) + DRAIN(0))[1:-1]
   {op}
 .end
   {DRAIN(0)[-1]} jmp=GATE_END
 GATE_LAST_1:
-.for op in (OVERLAP(1, 0) + DRAIN(1))[:-1]
+.for op in (BODY(1, 0) + DRAIN(1))[1:-1]
   {op}
 .end
   {DRAIN(1)[-1]} jmp=GATE_END
 GATE_LAST_2:
-.for op in OVERLAP(0, 1) + DRAIN(0)
+.for op in (BODY(0, 1) + DRAIN(0))[1:]
   {op}
 .end
 GATE_END:
@@ -379,30 +381,34 @@ PICK:
 .def UTD 41
 # Jacobian and factor words in the row buffers after the load
 .def UJ lambda q: buf(3, q) if q < 4 else buf(0, q - 4)
+.def UJN lambda q: 'buf(3,%d)' % q if q < 4 else 'buf(0,%d)' % (q - 4)
+.def VTROW lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UT + r, UP + HROW[r][t][0], 'zero' if t == 0 else UT + r, UJN(HROW[r][t][1]))
 .def UL21 buf(0,2)
 .def UL31 buf(0,3)
 .def UL32 buf(1,0)
 .def UI11 buf(1,1)
 .def UI22 buf(1,2)
 .def UI33 buf(1,3)
+.def CROW lambda r, j: 'fma=ROWS d=%d a=%d b=bus c=%d np bus=lane(%d,%d)' % (UC + j, UK + r, UP + j if r == 2 else UC + j, j, UT + r)
+.def XROW lambda r: 'fma=ROWS d=UXN a=%d b=bus c=%s bus=lane(0,%d)' % (UK + r, 'zero' if r == 2 else 'UXN', UY + r)
+.def VROW lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UV + r, UC + HROW[r][t][0], 'zero' if t == 0 else UV + r, UJN(HROW[r][t][1]))
+.def DROW lambda r: 'fma=ROWS d=%d a=%d b=bus c=%d na bus=ctx(%d)' % (UD + r, UK + r, UV + r, VAR + r)
+.def PROW lambda r, j: 'fma=%s d=%d a=%d b=bus c=%d bus=lane(%d,%d)' % (str(list(range(j + 1))).replace(' ', ''), UPN + j, UD + r, UC + j if r == 0 else UPN + j, j, UK + r)
 
 UPDATE:
   miss=UPDATE_MISS
-  trd=(1,0)
+  trd=(5,0)
   trd=(2,1)
   trd=(3,2)
   trd=(4,3)
-.for w in range(4, 31)
-.if w < 10
-  mov={w-4} d=UX bus=word({w})
-.endif
-.if w >= 10 and cov_ij(w)[0] == cov_ij(w)[1]
+.for w in range(10, 30)
+.if cov_ij(w)[0] == cov_ij(w)[1]
   mov={cov_ij(w)[0]} d={UP+cov_ij(w)[1]} bus=word({w})
 .endif
-.if w >= 10 and cov_ij(w)[0] != cov_ij(w)[1]
+.if cov_ij(w)[0] != cov_ij(w)[1]
   mov={list(cov_ij(w))} d={UP+cov_ij(w)[1]} x={(cov_ij(w)[1],UP+cov_ij(w)[0])} bus=word({w})
 .endif
-.if w % 4 == 3 and w // 4 + 4 <= 7
+.if w in (11, 15)
   trd={(w//4+4,(w//4-1)%4)}
 .endif
 .if w == 19
@@ -416,23 +422,32 @@ UPDATE:
 .endif
 .end
 
-  # residual from the latches
+  # P' H^T. The state and the last covariance word are loaded in its gaps,
+  # the state rows again into buffer 2 once row 7 is used.
+.for r in range(3)
+  {VTROW(r, 0)}
+.end
+  mov=5 d={UP+5} bus=word(30)
+  trd=(1,2)
+.for r in range(3)
+  {VTROW(r, 1)}
+.end
+.for l in range(4)
+  mov={l} d=UX bus=buf(2,{l})
+.end
+  {VTROW(2, 2)}
+  trd=(2,2)
+  mov=4 d=UX bus=buf(2,0)
+  mov=5 d=UX bus=buf(2,1)
+  {VTROW(2, 3)}
+
+  # gain by forward and back substitution, the residual and C = P' - K (H P')
+  # go into the gaps of its dependency chain
+  fma=ROWS d={UZ+0} a={UT+0} b=bus c=zero bus=UI11
   wbatch=UPDATE_MISS ack
   fma=ROWS d={UY+0} a=y0 b=one c=nzero
   fma=ROWS d={UY+1} a=y1 b=one c=nzero
   fma=ROWS d={UY+2} a=y2 b=one c=nzero
-
-  # P' H^T
-.for t in range(4)
-.for r in range(3)
-.if t < len(HROW[r])
-  fma=ROWS d={UT+r} a={UP+HROW[r][t][0]} b=bus c={'zero' if t == 0 else UT+r} bus={UJ(HROW[r][t][1])}
-.endif
-.end
-.end
-
-  # gain by forward and back substitution
-  fma=ROWS d={UZ+0} a={UT+0} b=bus c=zero bus=UI11
   fma=ROWS d=UTA a={UZ+0} b=bus c={UT+1} np bus=UL21
   fma=ROWS d=UTB a={UZ+0} b=bus c={UT+2} np bus=UL31
   fma=ROWS d={UZ+1} a=UTA b=bus c=zero bus=UI22
@@ -441,35 +456,49 @@ UPDATE:
   fma=ROWS d={UK+2} a={UZ+2} b=bus c=zero bus=UI33
   fma=ROWS d=UTC a={UK+2} b=bus c={UZ+1} np bus=UL32
   fma=ROWS d=UTD a={UK+2} b=bus c={UZ+0} np bus=UL31
+.for j in range(3)
+  {CROW(2, j)}
+.end
   fma=ROWS d={UK+1} a=UTC b=bus c=zero bus=UI22
+.for j in range(3, 6)
+  {CROW(2, j)}
+.end
+  {XROW(2)}
   fma=ROWS d=UTD a={UK+1} b=bus c=UTD np bus=UL21
+.for j in range(4)
+  {CROW(1, j)}
+.end
   fma=ROWS d={UK+0} a=UTD b=bus c=zero bus=UI11
-
-  # C = P' - K (H P'), state update beside it
-.for r in [2, 1, 0]
+.for j in range(4, 6)
+  {CROW(1, j)}
+.end
+  {XROW(1)}
 .for j in range(6)
-  fma=ROWS d={UC+j} a={UK+r} b=bus c={UP+j if r == 2 else UC+j} np bus=lane({j},{UT+r})
+  {CROW(0, j)}
 .end
-  fma=ROWS d=UXN a={UK+r} b=bus c={'zero' if r == 2 else 'UXN'} bus=lane(0,{UY+r})
-.end
-  fma=ROWS d=UXN a=UXN b=one c=UX
+  {XROW(0)}
 
-  # C H^T, then K R - C H^T
-.for t in range(4)
+  # C H^T, then K R - C H^T, the state sum in a gap
+.for t in range(3)
 .for r in range(3)
 .if t < len(HROW[r])
-  fma=ROWS d={UV+r} a={UC+HROW[r][t][0]} b=bus c={'zero' if t == 0 else UV+r} bus={UJ(HROW[r][t][1])}
+  {VROW(r, t)}
 .endif
 .end
 .end
-.for r in range(3)
-  fma=ROWS d={UD+r} a={UK+r} b=bus c={UV+r} na bus=ctx({VAR+r})
-.end
+  {DROW(0)}
+  {DROW(1)}
+  fma=ROWS d=UXN a=UXN b=one c=UX
+  {VROW(2, 3)}
 
   # P = C + D K^T, upper part only
-.for r in range(3)
 .for j in range(6)
-  fma={list(range(j+1))} d={UPN+j} a={UD+r} b=bus c={UC+j if r == 0 else UPN+j} bus=lane({j},{UK+r})
+  {PROW(0, j)}
+.end
+  {DROW(2)}
+.for r in range(1, 3)
+.for j in range(6)
+  {PROW(r, j)}
 .end
 .end
 
