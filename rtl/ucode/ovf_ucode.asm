@@ -382,18 +382,20 @@ PICK:
 # Jacobian and factor words in the row buffers after the load
 .def UJ lambda q: buf(3, q) if q < 4 else buf(0, q - 4)
 .def UJN lambda q: 'buf(3,%d)' % q if q < 4 else 'buf(0,%d)' % (q - 4)
-.def VTROW lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UT + r, UP + HROW[r][t][0], 'zero' if t == 0 else UT + r, UJN(HROW[r][t][1]))
+.def PHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UT + r, UP + HROW[r][t][0], 'zero' if t == 0 else UT + r, UJN(HROW[r][t][1]))
+.def UREFILL lambda w: {11: 'trd=(6,1)', 15: 'trd=(7,2)', 19: 'trd=(9,3)', 23: 'trd=(10,0)', 27: 'trd=(11,1)'}.get(w, '')
+.def UTWR lambda w: 'twr=(%d,%d,15)' % (w // 4 - 1, (w // 4 - 1) % 2) if w % 4 == 0 and w > 4 else ''
 .def UL21 buf(0,2)
 .def UL31 buf(0,3)
 .def UL32 buf(1,0)
 .def UI11 buf(1,1)
 .def UI22 buf(1,2)
 .def UI33 buf(1,3)
-.def CROW lambda r, j: 'fma=ROWS d=%d a=%d b=bus c=%d np bus=lane(%d,%d)' % (UC + j, UK + r, UP + j if r == 2 else UC + j, j, UT + r)
-.def XROW lambda r: 'fma=ROWS d=UXN a=%d b=bus c=%s bus=lane(0,%d)' % (UK + r, 'zero' if r == 2 else 'UXN', UY + r)
-.def VROW lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UV + r, UC + HROW[r][t][0], 'zero' if t == 0 else UV + r, UJN(HROW[r][t][1]))
-.def DROW lambda r: 'fma=ROWS d=%d a=%d b=bus c=%d na bus=ctx(%d)' % (UD + r, UK + r, UV + r, VAR + r)
-.def PROW lambda r, j: 'fma=%s d=%d a=%d b=bus c=%d bus=lane(%d,%d)' % (str(list(range(j + 1))).replace(' ', ''), UPN + j, UD + r, UC + j if r == 0 else UPN + j, j, UK + r)
+.def CTERM lambda r, j: 'fma=ROWS d=%d a=%d b=bus c=%d np bus=lane(%d,%d)' % (UC + j, UK + r, UP + j if r == 2 else UC + j, j, UT + r)
+.def XTERM lambda r: 'fma=ROWS d=UXN a=%d b=bus c=%s bus=lane(0,%d)' % (UK + r, 'zero' if r == 2 else 'UXN', UY + r)
+.def CHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UV + r, UC + HROW[r][t][0], 'zero' if t == 0 else UV + r, UJN(HROW[r][t][1]))
+.def DTERM lambda r: 'fma=ROWS d=%d a=%d b=bus c=%d na bus=ctx(%d)' % (UD + r, UK + r, UV + r, VAR + r)
+.def PTERM lambda r, j: 'fma=%s d=%d a=%d b=bus c=%d bus=lane(%d,%d)' % (str(list(range(j + 1))).replace(' ', ''), UPN + j, UD + r, UC + j if r == 0 else UPN + j, j, UK + r)
 
 UPDATE:
   miss=UPDATE_MISS
@@ -403,43 +405,31 @@ UPDATE:
   trd=(4,3)
 .for w in range(10, 30)
 .if cov_ij(w)[0] == cov_ij(w)[1]
-  mov={cov_ij(w)[0]} d={UP+cov_ij(w)[1]} bus=word({w})
+  mov={cov_ij(w)[0]} d={UP+cov_ij(w)[1]} bus=word({w}) {UREFILL(w)}
 .endif
 .if cov_ij(w)[0] != cov_ij(w)[1]
-  mov={list(cov_ij(w))} d={UP+cov_ij(w)[1]} x={(cov_ij(w)[1],UP+cov_ij(w)[0])} bus=word({w})
-.endif
-.if w in (11, 15)
-  trd={(w//4+4,(w//4-1)%4)}
-.endif
-.if w == 19
-  trd=(9,3)
-.endif
-.if w == 23
-  trd=(10,0)
-.endif
-.if w == 27
-  trd=(11,1)
+  mov={list(cov_ij(w))} d={UP+cov_ij(w)[1]} x={(cov_ij(w)[1],UP+cov_ij(w)[0])} bus=word({w}) {UREFILL(w)}
 .endif
 .end
 
   # P' H^T. The state and the last covariance word are loaded in its gaps,
   # the state rows again into buffer 2 once row 7 is used.
 .for r in range(3)
-  {VTROW(r, 0)}
+  {PHT(r, 0)}
 .end
   mov=5 d={UP+5} bus=word(30)
   trd=(1,2)
 .for r in range(3)
-  {VTROW(r, 1)}
+  {PHT(r, 1)}
 .end
 .for l in range(4)
   mov={l} d=UX bus=buf(2,{l})
 .end
-  {VTROW(2, 2)}
+  {PHT(2, 2)}
   trd=(2,2)
   mov=4 d=UX bus=buf(2,0)
   mov=5 d=UX bus=buf(2,1)
-  {VTROW(2, 3)}
+  {PHT(2, 3)}
 
   # gain by forward and back substitution, the residual and C = P' - K (H P')
   # go into the gaps of its dependency chain
@@ -457,64 +447,63 @@ UPDATE:
   fma=ROWS d=UTC a={UK+2} b=bus c={UZ+1} np bus=UL32
   fma=ROWS d=UTD a={UK+2} b=bus c={UZ+0} np bus=UL31
 .for j in range(3)
-  {CROW(2, j)}
+  {CTERM(2, j)}
 .end
   fma=ROWS d={UK+1} a=UTC b=bus c=zero bus=UI22
 .for j in range(3, 6)
-  {CROW(2, j)}
+  {CTERM(2, j)}
 .end
-  {XROW(2)}
+  {XTERM(2)}
   fma=ROWS d=UTD a={UK+1} b=bus c=UTD np bus=UL21
 .for j in range(4)
-  {CROW(1, j)}
+  {CTERM(1, j)}
 .end
   fma=ROWS d={UK+0} a=UTD b=bus c=zero bus=UI11
 .for j in range(4, 6)
-  {CROW(1, j)}
+  {CTERM(1, j)}
 .end
-  {XROW(1)}
-.for j in range(6)
-  {CROW(0, j)}
+  {XTERM(1)}
+.for j in range(5)
+  {CTERM(0, j)}
 .end
-  {XROW(0)}
 
-  # C H^T, then K R - C H^T, the state sum in a gap
-.for t in range(3)
-.for r in range(3)
-.if t < len(HROW[r])
-  {VROW(r, t)}
-.endif
-.end
-.end
-  {DROW(0)}
-  {DROW(1)}
+  # C H^T, then K R - C H^T. Each row of C H^T starts once its first column
+  # of C is final, the rest of C and the state fill the gaps.
+  {CHT(2, 0)}
+  {CHT(0, 0)}
+  {CHT(1, 0)}
+  {CTERM(0, 5)}
+  {XTERM(0)}
+  {CHT(2, 1)}
+  {CHT(0, 1)}
+  {CHT(1, 1)}
+  {CHT(2, 2)}
+  {DTERM(0)}
+  {DTERM(1)}
   fma=ROWS d=UXN a=UXN b=one c=UX
-  {VROW(2, 3)}
+  {CHT(2, 3)}
 
   # P = C + D K^T, upper part only
 .for j in range(6)
-  {PROW(0, j)}
+  {PTERM(0, j)}
 .end
-  {DROW(2)}
+  {DTERM(2)}
 .for r in range(1, 3)
 .for j in range(6)
-  {PROW(r, j)}
+  {PTERM(r, j)}
 .end
 .end
 
-  # store state and covariance
+  # store state and covariance, each row written beside the first word of the next
 .for w in range(4, 31)
 .if w < 10
-  cap=({(w//4)%2},{w%4}) bus=lane({w-4},UXN)
+  cap=({(w//4)%2},{w%4}) bus=lane({w-4},UXN) {UTWR(w)}
 .endif
 .if w >= 10
-  cap=({(w//4)%2},{w%4}) bus=lane({cov_ij(w)[0]},{UPN+cov_ij(w)[1]}) {'clr=1' if w == 28 else ''}
-.endif
-.if w % 4 == 3 or w == 30
-  twr=({w//4},{(w//4)%2},15)
+  cap=({(w//4)%2},{w%4}) bus=lane({cov_ij(w)[0]},{UPN+cov_ij(w)[1]}) {'clr=1' if w == 28 else ''} {UTWR(w)}
 .endif
 .end
-  wgate
+  wgate twr=(7,1,15)
   fin=1
   end
 UPDATE_MISS:
