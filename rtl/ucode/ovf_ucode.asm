@@ -178,8 +178,8 @@ PREDICT:
 
   # A (P A^T) plus Q, the model call starts early in it
 .for k in KORDER
-.for j in ([1, 2, 4, 5, 0, 3] if k == 2 else range(6))
-  fma={[i for i in ROWS if i % 3 <= k % 3]} d={N+j} a={AR+k} b=bus c={'zero' if k == 2 else N+j} bus=lane({k},{M+j}) {'call=MODEL' if (k, j) == (5, 3) else ''}
+.for j in [1, 2, 4, 5, 0, 3]
+  fma={[i for i in ROWS if i % 3 <= k % 3]} d={N+j} a={AR+k} b=bus c={'zero' if k == 2 else N+j} bus=lane({k},{M+j}) {'call=MODEL' if (k, j) == (5, 2) else ''}
 .if (k, j) == (2, 5)
   fma=6 d={M+0} a=bus b=one c={M+0} bus=const(CTX)
   fma=6 d={M+3} a=bus b=one c={M+3} bus=const(CTY)
