@@ -51,6 +51,9 @@ module ovf_lane
   localparam f32_t F32NegZero = 32'h8000_0000;
   localparam int unsigned LatchWords = 3;
   localparam int unsigned LatchSets = 2;
+  // A lane with fewer registers indexes them with fewer bits. The microcode
+  // never names a register above the lane's count, which the assertions check.
+  localparam int unsigned IndexWidth = $clog2(Regs);
 
   f32_t                regs_q     [        Regs];
   f32_t [         2:0] latch_q    [   LatchSets];
@@ -89,7 +92,7 @@ module ovf_lane
     if (fma_valid && dest_q[FmaLatency] == addr) begin
       return fma_result;
     end
-    return regs_q[addr];
+    return regs_q[addr[IndexWidth-1:0]];
   endfunction
 
   assign ra_data    = read_port(ra_eff);
@@ -161,7 +164,7 @@ module ovf_lane
   // WRITEBACK AND LATCH
   always_ff @(posedge clk_i) begin
     if (fma_valid) begin
-      regs_q[dest_q[FmaLatency]] <= fma_result;
+      regs_q[dest_q[FmaLatency][IndexWidth-1:0]] <= fma_result;
     end
     if (res_write_i) begin
       latch_q[res_set_i] <= res_y_i;
@@ -188,12 +191,12 @@ module ovf_lane
     end else if (step_start_i) begin
       written_q <= '0;
     end else if (fma_valid) begin
-      written_q[dest_q[FmaLatency]] <= 1'b1;
+      written_q[dest_q[FmaLatency][IndexWidth-1:0]] <= 1'b1;
     end
   end
 
   function automatic logic was_written(input logic [RegWidth-1:0] addr);
-    return written_q[addr] || (fma_valid && dest_q[FmaLatency] == addr);
+    return written_q[addr[IndexWidth-1:0]] || (fma_valid && dest_q[FmaLatency] == addr);
   endfunction
 
   assign read_a = issue_i && (a_sel_i == SelRa || b_sel_i == SelRa || c_sel_i == SelRa);

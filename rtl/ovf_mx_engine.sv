@@ -57,7 +57,9 @@ module ovf_mx_engine
 
   localparam int unsigned Clients = Cfg.Clients;
   localparam int unsigned ClientIndexWidth = (Clients > 1) ? $clog2(Clients) : 1;
-  localparam int unsigned Regs = 48;
+  // Registers each lane's microcode uses, checked by the assembler. Lane 6
+  // only holds the state row and the gating loop.
+  localparam int unsigned LaneRegs[NumLanes] = '{42, 42, 42, 42, 42, 42, 18, 44};
   localparam int unsigned RegWidth = 6;
   localparam int unsigned RowBufs = 4;
   localparam int unsigned ConstWords = 32;
@@ -333,7 +335,7 @@ module ovf_mx_engine
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     ovf_lane #(
         .Index   (l),
-        .Regs    (Regs),
+        .Regs    (LaneRegs[l]),
         .RegWidth(RegWidth)
     ) u_lane (
         .clk_i           (clk_i),
@@ -617,6 +619,7 @@ module ovf_mx_engine
     batch_ack_o && step_q.kind == StepGate |-> dist_owed_q < 2'd3);
   a_dist_before_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_end |-> dist_owed_q == '0);
+
   // A set is refilled only after its batch was taken
   logic [1:0] set_full_q;
 

@@ -13,6 +13,7 @@ TARGET = ROOT / "rtl/ovf_ucode_rom.sv"
 
 PC_WIDTH = 10
 IMM_WORDS = 16
+LANE_REGS = [42, 42, 42, 42, 42, 42, 18, 44]  # register file sizes, as in ovf_mx_engine
 
 # Micro-instruction fields, most significant first, as in ovf_useq
 FIELDS = [
@@ -219,9 +220,23 @@ def encode(tokens, ns, labels, imms):
         raise AsmError("a call captures its own operand only from the birth detection")
     if f["trk"] == 2 and f["buf_capture"] and f["buf_sel"] == f["trk_buf"]:
         raise AsmError("write of a row buffer captured in the same instruction")
-    for reg in regs + [f["wd"]]:
-        if not 0 <= reg < 48:
-            raise AsmError(f"register {reg} out of range")
+    for lane in range(8):
+        if not f["lanes"] >> lane & 1:
+            continue
+        offset = lane if f["rel"] else 0
+        used = [regs[0] + offset] if regs else []
+        used += regs[1:]
+        if f["alt_dest"] and f["alt_lane"] == lane:
+            used.append(f["rb"])
+        else:
+            used.append(f["wd"] + offset)
+        for reg in used:
+            if not 0 <= reg < LANE_REGS[lane]:
+                raise AsmError(f"register {reg} out of range in lane {lane}")
+    if f["bus_src"] == BUS["lane"]:
+        lane, reg = f["bus_idx"] >> 6, f["bus_idx"] & 63
+        if reg >= LANE_REGS[lane]:
+            raise AsmError(f"register {reg} out of range in lane {lane}")
     word = 0
     for name, width in FIELDS:
         if not 0 <= f[name] < (1 << width):
