@@ -13,11 +13,20 @@ not ready.
 Lanes
 -----
 
-Each lane has an FMA with a latency of four cycles, a register file of 48
-words, an operand register stage and a three-word residual latch. The latch is
-copied into a second register when the batch is acknowledged, and FMA
-operations read the copy, so the gate unit can refill the latch at once. The register
-file has two read ports for the FMA and one read port for the broadcast bus.
+Each lane has an FMA with a latency of four cycles, a register file, an
+operand register stage and two sets of three-word residual latches. The
+register files hold 42 words in lanes 0 to 5, 18 in lane 6 and 44 in lane 7,
+which is what the microcode uses, and the assembler refuses a register above
+a lane's count. Each file has two read ports for the FMA and one read port for
+the broadcast bus.
+
+A residual written to lane 0, or to all lanes, starts a batch in the other
+latch set, and the residuals of the other lanes go to the set last started.
+Batch k of a step therefore fills set k mod 2. The acknowledge of a batch
+copies its set into a working copy that the FMA operations read, and the
+instruction that gives the acknowledge reads the set directly. The gate unit
+may fill the next batch into the other set before the acknowledge, and may
+refill a set from the cycle of its batch's acknowledge on.
 A result is written five cycles after its instruction issues, and an
 instruction that issues in the write cycle receives it through the bypass.
 An instruction may add the lane index to its first read address and to its
@@ -105,11 +114,13 @@ The ports follow the unit contract. These points are specific to the engine:
 * ``batch_ack_o`` is given by the instruction that waits for the batch, in
   the first cycle ``batch_valid_i`` is seen, and never without
   ``batch_valid_i``. GATE uses ``batch_last_i`` to leave its loop.
+* Every batch writes lane 0 first. No residual of batch k+2 of a step may
+  arrive before batch k is acknowledged, which an assertion checks.
 * ``dist_valid_o`` pulses exactly once per acknowledged GATE batch, in batch
   order, five cycles after the last distance instruction of the batch issues,
   with ``dist_o`` valid in every lane. Lanes outside ``batch_mask_i`` carry no
-  meaning. Up to two acknowledged batches wait for their distances, and the
-  engine relies on the gate unit not to offer a third.
+  meaning. Up to three acknowledged batches wait for their distances, and the
+  engine relies on the gate unit not to offer a fourth.
 * A GATE step without candidates receives no batch, only ``gate_done_i``.
   UPDATE with a match receives one residual for every lane, one batch with
   every lane and the last flag, and then ``gate_done_i``.
@@ -121,17 +132,27 @@ Step programs
 
 PREDICT reads rows 1 to 7 and writes rows 1 to 12 and 14 (rows 12 and 14
 with the mask 0111, so the scan cursor is left alone). The MODEL call is
-issued in the middle of ``A (P A^T)``. Once it returns, ``S00`` is formed
+issued as soon as the translated position exists, early in ``A (P A^T)``. Once it returns, ``S00`` is formed
 first, so the first RSQRT call goes out 21 cycles later, and the rest of
 ``S``, the factor and the record rows fill the waits of the three RSQRT calls.
 
 GATE reads rows 11 and 14 into row buffers and broadcasts the inverse pivots
-and the inverse factor terms from there. A batch then needs nine FMA
+and the inverse factor terms from there. A batch then needs ten FMA
 operations in four dependent levels. The program keeps two batches in flight
-in two register sets, so the second half of one batch issues beside the first
-half of the next. UPDATE with a usable match reads rows 1 to 11, solves for
-the gain with the stored factor, applies the Joseph form and writes rows 1 to
-7. UPDATE without one only runs the finish phase. BIRTH writes rows 1 to 7 of
+in two register sets and issues one batch every ten cycles without a stall:
+the first three operations of a batch, the third level of the batch before,
+the rest of the first two levels, and the last level of the batch before.
+The acknowledge rides on the first operation. From the acknowledge of the
+last batch to its distances takes 23 cycles.
+
+UPDATE with a usable match reads rows 1 to 11, solves for the gain with the
+stored factor, applies the Joseph form and writes rows 1 to 7. The gain is a
+chain of ten dependent operations per row, so the residual, the state and
+``C = P' - K (H P')`` for the gain columns already known are issued in its
+gaps, and each row of ``C H^T`` starts as soon as its first column of ``C`` is
+final. A refill read and a row write share an instruction with a move or a
+capture. Every operation keeps its operands and its order of accumulation, so
+the results are bit-identical to a plain sequence. UPDATE without one only runs the finish phase. BIRTH writes rows 1 to 7 of
 the new slot.
 
 Row 14 holds the off-diagonal terms of the inverse factor ``M = L^-1``, which
@@ -151,11 +172,12 @@ Results
 
 ``make -f dv/engine/engine.mk test-engine`` compares SETUP, PREDICT, GATE,
 UPDATE and BIRTH with a NumPy float64 model (relative error within 2e-5 of
-the term's scale, 742 checks). It runs four times: with the measurement calls
+the term's scale, 742 checks). It runs five times: with the measurement calls
 at the latency limits of the specification (MODEL 48, RSQRT and SQRT 16,
 SINCOS 40 cycles), at the latencies of the measurement unit (43, 13, 15, 23),
-with a gate model that refills its latches without the residual latency, and
-with the track port not ready in 30% of the cycles.
+with a gate model that refills its latches without the residual latency,
+with a gate model that fills the second latch set ahead of the acknowledge,
+and with the track port not ready in 30% of the cycles.
 
 The testbench models the other units as follows. The finish phase answers 22
 cycles after a birth request and 18 after an update request, which is the
@@ -164,30 +186,32 @@ from the step start to its first residual request. After each acknowledge it
 requests one residual a cycle, the residuals arrive 6 cycles later, and the
 batch is offered once all of them sit in the latches and fewer than two
 acknowledged batches wait for distances. It reports done 3 cycles after the
-last distance.
+last distance. The gate model that fills ahead requests the residuals of a
+batch right after those of the batch before, those of batch k+2 only from the
+acknowledge of batch k on, and lets three acknowledged batches wait.
 
 Measured step lengths in cycles (largest of the steps of each kind):
 
-============== ====== ===== ===== ======
-Step           Limits Unit  Fast  Budget
-============== ====== ===== ===== ======
-SETUP          57     57    57    150
-PREDICT        236    228   236   240
-GATE, 0 cand   14     14    6
-GATE, 21 cand  86     86    67
-GATE, 32 cand  104    104   85    90
-PICK           4      4     4     10
-UPDATE, hit    227    227   227   240
-UPDATE, miss   20     20    20    40
-BIRTH          86     69    86    50
-============== ====== ===== ===== ======
+============== ====== ===== ===== ====== ======
+Step           Limits Unit  Fast  Ahead  Budget
+============== ====== ===== ===== ====== ======
+SETUP          57     57    57    57     150
+PREDICT        231    223   231   231    240
+GATE, 0 cand   14     14    6     14
+GATE, 21 cand  83     83    63    71
+GATE, 32 cand  99     99    79    81     90
+PICK           4      4     4     4      10
+UPDATE, hit    181    181   181   181    240
+UPDATE, miss   20     20    20    20     40
+BIRTH          86     69    86    86     50
+============== ====== ===== ===== ====== ======
 
 GATE and BIRTH do not meet their budgets.
 
 * GATE with 32 candidates is set by the gate unit's pace. It offers a batch
   16 cycles after the previous acknowledge and its first one 24 cycles after
-  the step start, and the last batch needs 22 cycles to its distances. With a
-  gate that refills its latches at once the step takes 85 cycles.
+  the step start, and the last batch needs 23 cycles to its distances. With a
+  gate that fills ahead the step takes 81 cycles.
 * BIRTH waits for the detection (4 cycles), SINCOS (40 at the limit), three
   dependent FMA levels and two row writes (17 cycles), and the finish phase
   (22 cycles). The finish phase alone leaves 28 cycles for the rest, which is
