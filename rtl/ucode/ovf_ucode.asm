@@ -380,10 +380,11 @@ PICK:
 .def UTC 40
 .def UTD 41
 # Jacobian and factor words in the row buffers after the load
-.def UJ lambda q: buf(3, q) if q < 4 else buf(0, q - 4)
-.def UJN lambda q: 'buf(3,%d)' % q if q < 4 else 'buf(0,%d)' % (q - 4)
-.def PHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UT + r, UP + HROW[r][t][0], 'zero' if t == 0 else UT + r, UJN(HROW[r][t][1]))
-.def UREFILL lambda w: {11: 'trd=(6,1)', 15: 'trd=(7,2)', 19: 'trd=(9,3)', 23: 'trd=(10,0)', 27: 'trd=(11,1)'}.get(w, '')
+.def UJ lambda q: 'buf(3,%d)' % q if q < 4 else 'buf(0,%d)' % (q - 4)
+.def PHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UT + r, UP + HROW[r][t][0], 'zero' if t == 0 else UT + r, UJ(HROW[r][t][1]))
+# Row transfers of the load and the store, and terms of the update
+.def UREFILL lambda w: {11: 'trd=(4,1)', 15: 'trd=(5,2)', 19: 'trd=(6,1)', 23: 'trd=(7,2)', 27: 'trd=(11,1)', 30: 'trd=(1,2)'}.get(w, '')
+.def UMOV lambda w: 'mov=%d d=%d bus=buf(%d,%d)' % (cov_ij(w)[0], UP + cov_ij(w)[1], 1 + (w // 4) % 2, w % 4) if cov_ij(w)[0] == cov_ij(w)[1] else 'mov=[%d,%d] d=%d x=(%d,%d) bus=buf(%d,%d)' % (cov_ij(w)[0], cov_ij(w)[1], UP + cov_ij(w)[1], cov_ij(w)[1], UP + cov_ij(w)[0], 1 + (w // 4) % 2, w % 4)
 .def UTWR lambda w: 'twr=(%d,%d,15)' % (w // 4 - 1, (w // 4 - 1) % 2) if w % 4 == 0 and w > 4 else ''
 .def UL21 buf(0,2)
 .def UL31 buf(0,3)
@@ -393,53 +394,49 @@ PICK:
 .def UI33 buf(1,3)
 .def CTERM lambda r, j: 'fma=ROWS d=%d a=%d b=bus c=%d np bus=lane(%d,%d)' % (UC + j, UK + r, UP + j if r == 2 else UC + j, j, UT + r)
 .def XTERM lambda r: 'fma=ROWS d=UXN a=%d b=bus c=%s bus=lane(0,%d)' % (UK + r, 'zero' if r == 2 else 'UXN', UY + r)
-.def CHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UV + r, UC + HROW[r][t][0], 'zero' if t == 0 else UV + r, UJN(HROW[r][t][1]))
+.def CHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UV + r, UC + HROW[r][t][0], 'zero' if t == 0 else UV + r, UJ(HROW[r][t][1]))
 .def DTERM lambda r: 'fma=ROWS d=%d a=%d b=bus c=%d na bus=ctx(%d)' % (UD + r, UK + r, UV + r, VAR + r)
 .def PTERM lambda r, j: 'fma=%s d=%d a=%d b=bus c=%d bus=lane(%d,%d)' % (str(list(range(j + 1))).replace(' ', ''), UPN + j, UD + r, UC + j if r == 0 else UPN + j, j, UK + r)
 
 UPDATE:
   miss=UPDATE_MISS
-  trd=(5,0)
+  trd=(9,3)
+  trd=(10,0)
   trd=(2,1)
   trd=(3,2)
-  trd=(4,3)
-.for w in range(10, 30)
-.if cov_ij(w)[0] == cov_ij(w)[1]
-  mov={cov_ij(w)[0]} d={UP+cov_ij(w)[1]} bus=word({w}) {UREFILL(w)}
-.endif
-.if cov_ij(w)[0] != cov_ij(w)[1]
-  mov={list(cov_ij(w))} d={UP+cov_ij(w)[1]} x={(cov_ij(w)[1],UP+cov_ij(w)[0])} bus=word({w}) {UREFILL(w)}
-.endif
-.end
 
-  # P' H^T. The state and the last covariance word are loaded in its gaps,
-  # the state rows again into buffer 2 once row 7 is used.
+  # covariance rows through buffers 1 and 2, P' H^T as its columns arrive
+.for w in range(10, 31)
+  {UMOV(w)} {UREFILL(w)}
+.if w == 19
 .for r in range(3)
   {PHT(r, 0)}
 .end
-  mov=5 d={UP+5} bus=word(30)
-  trd=(1,2)
-.for r in range(3)
-  {PHT(r, 1)}
+.endif
+.if w == 24
+  {PHT(2, 1)}
+.endif
 .end
-.for l in range(4)
-  mov={l} d=UX bus=buf(2,{l})
-.end
-  {PHT(2, 2)}
-  trd=(2,2)
-  mov=4 d=UX bus=buf(2,0)
-  mov=5 d=UX bus=buf(2,1)
-  {PHT(2, 3)}
 
-  # gain by forward and back substitution, the residual and C = P' - K (H P')
-  # go into the gaps of its dependency chain
-  fma=ROWS d={UZ+0} a={UT+0} b=bus c=zero bus=UI11
+  # gain by forward and back substitution. The residual, the state and
+  # C = P' - K (H P') go into the gaps of its dependency chain.
   wbatch=UPDATE_MISS ack
   fma=ROWS d={UY+0} a=y0 b=one c=nzero
   fma=ROWS d={UY+1} a=y1 b=one c=nzero
   fma=ROWS d={UY+2} a=y2 b=one c=nzero
+  {PHT(0, 1)}
+  {PHT(1, 1)}
+  {PHT(2, 2)}
+  mov=0 d=UX bus=buf(2,0)
+  mov=1 d=UX bus=buf(2,1)
+  fma=ROWS d={UZ+0} a={UT+0} b=bus c=zero bus=UI11
+  mov=2 d=UX bus=buf(2,2)
+  {PHT(2, 3)}
+  mov=3 d=UX bus=buf(2,3) trd=(2,2)
   fma=ROWS d=UTA a={UZ+0} b=bus c={UT+1} np bus=UL21
+  mov=4 d=UX bus=buf(2,0)
   fma=ROWS d=UTB a={UZ+0} b=bus c={UT+2} np bus=UL31
+  mov=5 d=UX bus=buf(2,1)
   fma=ROWS d={UZ+1} a=UTA b=bus c=zero bus=UI22
   fma=ROWS d=UTB a={UZ+1} b=bus c=UTB np bus=UL32
   fma=ROWS d={UZ+2} a=UTB b=bus c=zero bus=UI33
