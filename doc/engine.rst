@@ -172,12 +172,14 @@ Results
 
 ``make -f dv/engine/engine.mk test-engine`` compares SETUP, PREDICT, GATE,
 UPDATE and BIRTH with a NumPy float64 model (relative error within 2e-5 of
-the term's scale, 742 checks). It runs five times: with the measurement calls
+the term's scale, 742 checks). It runs six times: with the measurement calls
 at the latency limits of the specification (MODEL 48, RSQRT and SQRT 16,
 SINCOS 40 cycles), at the latencies of the measurement unit (43, 13, 15, 23),
 with a gate model that refills its latches without the residual latency,
 with a gate model that fills the second latch set ahead of the acknowledge,
-and with the track port not ready in 30% of the cycles.
+once at full pace and once with random pauses of up to two cycles between
+residuals and no residual latency, and with the track port not ready in 30%
+of the cycles.
 
 The testbench models the other units as follows. The finish phase answers 22
 cycles after a birth request and 18 after an update request, which is the
@@ -201,7 +203,7 @@ GATE, 0 cand   14     14    6     14
 GATE, 21 cand  83     83    63    71
 GATE, 32 cand  99     99    79    81     90
 PICK           4      4     4     4      10
-UPDATE, hit    181    181   181   181    240
+UPDATE, hit    177    177   177   177    240
 UPDATE, miss   20     20    20    20     40
 BIRTH          86     69    86    86     50
 ============== ====== ===== ===== ====== ======

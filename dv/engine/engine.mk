@@ -12,15 +12,17 @@ ENGINE_SIM := $(ENGINE_BUILD)/obj/Vtb_engine
 
 # Cycle figures come from the first run (calls at their latency limits), the
 # unit's own latencies, a gate that refills its latches at once and a gate that
-# fills the second latch set ahead of the acknowledge. The last run holds the
-# track port off in 30% of the cycles.
-ENGINE_RUNS := limits:+stall=0 unit:+unit_latency fast:+fast_gate ahead:+ahead stall:+stall=30
+# fills the second latch set ahead of the acknowledge, once at its full pace and
+# once with random pauses and no residual latency. The last run holds the track
+# port off in 30% of the cycles. Commas separate the arguments of a run.
+ENGINE_RUNS := limits:+stall=0 unit:+unit_latency fast:+fast_gate ahead:+ahead \
+  ahead_random:+ahead=2,+fast_gate stall:+stall=30
 
 test-engine: $(ENGINE_SIM) $(ENGINE_CMD)
 	$(PYTHON) scripts/ucode_asm.py --check
 	@set -e; for run in $(ENGINE_RUNS); do \
 	  name=$${run%%:*}; \
-	  $(ENGINE_SIM) +cmd=$(ENGINE_CMD) $${run#*:} > $(ENGINE_BUILD)/sim_$$name.log || true; \
+	  $(ENGINE_SIM) +cmd=$(ENGINE_CMD) $$(echo $${run#*:} | tr , ' ') > $(ENGINE_BUILD)/sim_$$name.log || true; \
 	  echo "== $$name"; grep -E '^(calls|cycles|engine|ERROR|PASSED)|Fatal|Assert' \
 	    $(ENGINE_BUILD)/sim_$$name.log || true; \
 	  grep -q '^PASSED' $(ENGINE_BUILD)/sim_$$name.log; \

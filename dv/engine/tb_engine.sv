@@ -114,6 +114,7 @@ module tb_engine;
   int unsigned res_delay = ResidualLatency;
   int unsigned gate_lead = GateLead;
   logic ahead = 1'b0;
+  int unsigned ahead_gap = 0;  // longest pause between two residual requests
   int unsigned max_pending = GateMaxPending;
   logic [TrackRowWidth-1:0] mem[Slots][RowsPerSlot];
   int unsigned cycles_sum[string];
@@ -359,7 +360,9 @@ module tb_engine;
   // A gate that fills ahead requests the residuals of a batch right after those
   // of the batch before, but those of batch n only from the acknowledge of
   // batch n-2 on. Each residual reaches the latches res_delay cycles after its
-  // request, and a batch is presented once its residuals are in.
+  // request, and a batch is presented once its residuals are in. Random pauses
+  // between requests move the residuals of the next batch around the
+  // acknowledge of the current one.
   typedef struct {
     int unsigned         at;
     logic [LaneWidth-1:0] lane;
@@ -402,10 +405,10 @@ module tb_engine;
             if (offers[n].mask[l]) begin
               res_writes.push_back('{at: request + res_delay, lane: LaneWidth'(l),
                                      y: offers[n].y[l]});
-              request++;
+              request += 1 + $urandom_range(ahead_gap);
             end
           end
-          filled.push_back(request - 1 + res_delay);
+          filled.push_back(res_writes[$].at);
         end
       end
       begin
@@ -759,6 +762,7 @@ module tb_engine;
       sincos_latency = UnitSincosLatency;
     end
     if ($test$plusargs("ahead")) begin
+      void'($value$plusargs("ahead=%d", ahead_gap));
       ahead       = 1'b1;
       max_pending = AheadMaxPending;
     end
