@@ -318,7 +318,7 @@ PREDICT:
 # batch p. The acknowledge rides on the first instruction, which reads its
 # latch set directly.
 .def BODY lambda n, p: GA(n)[:3] + GC(p) + GA(n)[3:] + GB(n) + GE(p)
-.def FIRST lambda n: GA(n)[:3] + GA(n)[3:] + GB(n)
+.def FIRST lambda n: GA(n) + GB(n)
 .def DRAIN lambda n: GC(n) + GE(n)
 
 GATE:
