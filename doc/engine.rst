@@ -109,6 +109,8 @@ The ports follow the unit contract. These points are specific to the engine:
   with ``fin_req_o`` unchanged, up to and including the cycle of
   ``fin_done_i``. It is low in the cycle after. The engine takes ``deleted``
   from ``fin_rsp_i``.
+* ``birth_det_i`` must be valid in the cycle of ``gate_done_i`` and stay
+  valid to the end of the BIRTH step.
 * ``trk_req_o`` always names the step's own client and slot. A read sets
   ``word_mask`` to all ones. Row 0 is never written.
 * ``batch_ack_o`` is given by the instruction that waits for the batch, in
@@ -152,8 +154,12 @@ chain of ten dependent operations per row, so the residual, the state and
 gaps, and each row of ``C H^T`` starts as soon as its first column of ``C`` is
 final. A refill read and a row write share an instruction with a move or a
 capture. Every operation keeps its operands and its order of accumulation, so
-the results are bit-identical to a plain sequence. UPDATE without one only runs the finish phase. BIRTH writes rows 1 to 7 of
-the new slot.
+the results are bit-identical to a plain sequence. UPDATE without one only
+runs the finish phase.
+
+BIRTH writes rows 1 to 7 of the new slot. Its SINCOS call takes the azimuth
+of the birth detection in the cycle of ``gate_done_i``, and the constant rows
+are written while the call runs.
 
 Row 14 holds the off-diagonal terms of the inverse factor ``M = L^-1``, which
 only GATE reads:
@@ -205,7 +211,7 @@ GATE, 32 cand  99     99    79    81     90
 PICK           4      4     4     4      10
 UPDATE, hit    177    177   177   177    240
 UPDATE, miss   20     20    20    20     40
-BIRTH          86     69    86    86     50
+BIRTH          85     68    85    85     50
 ============== ====== ===== ===== ====== ======
 
 GATE and BIRTH do not meet their budgets.
@@ -214,7 +220,7 @@ GATE and BIRTH do not meet their budgets.
   16 cycles after the previous acknowledge and its first one 24 cycles after
   the step start, and the last batch needs 23 cycles to its distances. With a
   gate that fills ahead the step takes 81 cycles.
-* BIRTH waits for the detection (4 cycles), SINCOS (40 at the limit), three
+* BIRTH waits for the detection (3 cycles), SINCOS (40 at the limit), three
   dependent FMA levels and two row writes (17 cycles), and the finish phase
   (22 cycles). The finish phase alone leaves 28 cycles for the rest, which is
   less than the SINCOS latency.

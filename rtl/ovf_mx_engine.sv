@@ -234,6 +234,9 @@ module ovf_mx_engine
       .batch_valid_i   (batch_valid_i),
       .batch_last_i    (batch_last_i),
       .gate_done_i     (gate_done_q),
+      // The birth detection comes with gate_done_i, so a BIRTH step takes it
+      // in that cycle instead of the next.
+      .birth_ready_i   (gate_done_q || gate_done_i),
       .meas_busy_i     (meas_busy_q),
       .fin_busy_i      (fin_busy_q),
       .buf_busy_i      (buf_busy_q),

@@ -16,6 +16,7 @@ module ovf_useq
     input  logic                           batch_valid_i,
     input  logic                           batch_last_i,
     input  logic                           gate_done_i,       // seen during this step
+    input  logic                           birth_ready_i,     // birth detection valid
     input  logic                           meas_busy_i,       // call issued, result not back
     input  logic                           fin_busy_i,
     input  logic           [  RowBufs-1:0] buf_busy_i,        // row read in flight
@@ -254,7 +255,7 @@ module ovf_useq
     if (ir_q.meas_call && meas_busy_i) begin
       hazard = 1'b1;
     end
-    if (uses_bus && ir_q.bus_src == BusBirth && !gate_done_i) begin
+    if (uses_bus && ir_q.bus_src == BusBirth && !birth_ready_i) begin
       hazard = 1'b1;
     end
     if (ir_q.fin && fin_busy_i) begin
