@@ -23,10 +23,11 @@ rtl/ovf_frame_next.sv
 rtl/ovf_frame_rd.sv
 rtl/ovf_frame_walk.sv
 rtl/ovf_gate.sv
-rtl/ovf_gate_assoc.sv
+rtl/ovf_gate_cand.sv
 rtl/ovf_gate_birth.sv
 rtl/ovf_gate_port.sv
 rtl/ovf_gate_scan.sv
+rtl/ovf_gate_match.sv
 rtl/ovf_gate_slots.sv
 rtl/ovf_lane.sv
 rtl/ovf_meas.sv

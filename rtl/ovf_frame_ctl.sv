@@ -67,9 +67,9 @@ module ovf_frame_ctl
   input  logic [Cfg.Tracks-1:0] slot_npd_i,
   input  logic [Cfg.Tracks-1:0] slot_below_rmin_i,
   output logic                  assoc_start_o,
-  output logic [  DetWidth-1:0] birth_cursor_o,
   input  logic                  birth_next_valid_i,
   input  logic [  DetWidth-1:0] birth_next_i,
+  input  logic [DetCountWidth-1:0] det_taken_i,
   input  logic                  free_valid_i,
   input  logic [ SlotWidth-1:0] free_slot_i,
 
@@ -88,10 +88,9 @@ module ovf_frame_ctl
   localparam int unsigned Tracks = Cfg.Tracks;
   localparam int unsigned SlotIndexWidth = $clog2(Cfg.Tracks);
 
-  // The gate unit updates its birth candidate within two cycles of a cursor
-  // or matched-bit change, so BIRTH decisions wait this long. The cursor is
-  // reset when UPDATE starts and moved at each BIRTH grant, which hides the
-  // wait behind the steps. Slot bits are registered once and need no wait.
+  // The gate unit marks a born detection when its step starts and updates
+  // its birth candidate two cycles later, so BIRTH decisions wait this long
+  // after a grant. Slot bits are registered once and need no wait.
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleWidth = 2;
 
@@ -103,7 +102,7 @@ module ovf_frame_ctl
     RunPredict,
     RunLoadWait,
     RunGate,
-    RunPick,
+    RunAssoc,
     RunOutWait,
     RunUpdate,
     RunBirth,
@@ -139,14 +138,10 @@ module ovf_frame_ctl
   logic            [       SlotWidth:0] cursor_q;
   logic                                 again_q;
   ovf_step_req_t                        step_q;
-  logic            [    RoundWidth-1:0] round_q;
-  logic                                 round_match_q;
-  logic                                 gate_ran_q;  // a GATE step in this pass
-  logic                                 pick_left_q;  // a PICK step without a match
-  logic            [ DetCountWidth-1:0] pairs_q;
-  logic            [ DetCountWidth-1:0] births_q;
+  logic                                 assoc_more_q;  // free tracks are left
+  logic                                 rescan_q;      // a truncated list waits for its rescan
+  logic            [     SlotWidth-1:0] rescan_slot_q;
   logic                                 birth_end_q;
-  logic            [      DetWidth-1:0] birth_cursor_q;
   logic                                 fault_q;
 
   // LOAD
@@ -286,7 +281,7 @@ module ovf_frame_ctl
   assign end_enter   = run_valid_q && end_now
                     && (run_phase_q inside {RunLoadWait, RunOutWait}
                         || (seek_q == SeekDecide
-                            && run_phase_q inside {RunSetup, RunPredict, RunGate, RunPick,
+                            && run_phase_q inside {RunSetup, RunPredict, RunGate, RunAssoc,
                                                    RunUpdate, RunBirth}));
 
   assign walk_index = walk_slot[SlotIndexWidth-1:0];
@@ -294,7 +289,7 @@ module ovf_frame_ctl
   // Slots each pass walks over
   always_comb begin
     unique case (run_phase_q)
-      RunGate, RunPick: walk_bits = slot_live_i & slot_valid_i;
+      RunGate:          walk_bits = slot_live_i & slot_valid_i;
       default:          walk_bits = slot_valid_i;
     endcase
   end
@@ -304,10 +299,10 @@ module ovf_frame_ctl
   // cursor stay as they are during a step of this client, because a step
   // changes the bits of its own slot only.
   assign walk_prefetch = seek_q == SeekRequest && step_grant_i
-                      && run_phase_q inside {RunSetup, RunPredict, RunGate, RunPick, RunUpdate};
+                      && run_phase_q inside {RunSetup, RunPredict, RunGate, RunUpdate};
   assign walk_start = run_valid_q && (walk_prefetch
                    || (seek_q == SeekSettle && settle_q == '0 && !again_q
-                       && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate}));
+                       && run_phase_q inside {RunPredict, RunGate, RunUpdate}));
   assign walk_ready = walk_valid || walk_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,14 +329,10 @@ module ovf_frame_ctl
       cursor_q       <= '0;
       again_q        <= 1'b0;
       step_q         <= '0;
-      round_q        <= '0;
-      round_match_q  <= 1'b0;
-      gate_ran_q     <= 1'b0;
-      pick_left_q    <= 1'b0;
-      pairs_q        <= '0;
-      births_q       <= '0;
+      assoc_more_q   <= 1'b0;
+      rescan_q       <= 1'b0;
+      rescan_slot_q  <= '0;
       birth_end_q    <= 1'b0;
-      birth_cursor_q <= '0;
     end else begin
       // Step handshake and charge, common to every pass
       if (seek_q == SeekRequest && step_grant_i) begin
@@ -354,7 +345,8 @@ module ovf_frame_ctl
         charge_q <= (charge_q > ~32'(step_rsp_i.cycles)) ? '1 : charge_q + 32'(step_rsp_i.cycles);
         if (run_phase_q == RunBirth) begin
           seek_q <= (settle_q == '0) ? SeekDecide : SeekSettle;
-        end else if ((run_phase_q == RunGate && step_rsp_i.gate_more) || walk_ready) begin
+        end else if ((run_phase_q == RunGate && step_rsp_i.gate_more) || walk_ready
+                     || run_phase_q == RunAssoc) begin
           seek_q <= SeekDecide;
         end else begin
           seek_q <= SeekWalk;
@@ -363,7 +355,7 @@ module ovf_frame_ctl
       if (seek_q == SeekSettle) begin
         if (settle_q != '0) begin
           settle_q <= settle_q - 1'b1;
-        end else if (again_q || !(run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate})) begin
+        end else if (again_q || !(run_phase_q inside {RunPredict, RunGate, RunUpdate})) begin
           seek_q <= SeekDecide;
         end else begin
           seek_q <= SeekWalk;
@@ -381,12 +373,7 @@ module ovf_frame_ctl
             seek_q        <= SeekDecide;
             run_ctx_q     <= '{desc: next_desc, params: next_entry.params};
             charge_q      <= '0;
-            pairs_q       <= '0;
-            births_q      <= '0;
             birth_end_q   <= 1'b0;
-            round_match_q <= 1'b0;
-            gate_ran_q    <= 1'b0;
-            pick_left_q   <= 1'b0;
             again_q       <= 1'b0;
             cursor_q      <= '0;
           end
@@ -408,7 +395,7 @@ module ovf_frame_ctl
           end
         end
 
-        RunPredict, RunGate, RunPick, RunUpdate: begin
+        RunPredict, RunGate, RunUpdate: begin
           if (seek_q == SeekDecide) begin
             if (end_now) begin
               run_phase_q <= RunEnd;
@@ -421,14 +408,12 @@ module ovf_frame_ctl
               step_q        <= '0;
               step_q.client <= Client;
               step_q.slot   <= walk_slot;
-              step_q.round  <= round_q;
               unique case (run_phase_q)
                 RunPredict: step_q.kind <= StepPredict;
                 RunGate: begin
                   step_q.kind  <= StepGate;
                   step_q.first <= 1'b1;
                 end
-                RunPick:    step_q.kind <= StepPick;
                 default: begin
                   step_q.kind       <= StepUpdate;
                   step_q.matched    <= slot_matched_i[walk_index];
@@ -440,36 +425,20 @@ module ovf_frame_ctl
                 seek_q <= SeekRequest;
               end
             end else begin
-              // End of the pass. A round whose GATE pass is empty, or
-              // whose PICK steps all matched, leaves no live track, so the
-              // empty passes that would follow are skipped.
-              seek_q      <= SeekSettle;
-              settle_q    <= '0;
-              cursor_q    <= '0;
-              gate_ran_q  <= 1'b0;
-              pick_left_q <= 1'b0;
+              // End of the pass
+              seek_q   <= SeekSettle;
+              settle_q <= '0;
+              cursor_q <= '0;
               unique case (run_phase_q)
                 RunPredict: begin
                   run_phase_q <= RunLoadWait;
                   seek_q      <= SeekDecide;
                 end
                 RunGate: begin
-                  if (gate_ran_q) begin
-                    run_phase_q <= RunPick;
-                  end else begin
-                    run_phase_q <= RunOutWait;
-                    seek_q      <= SeekDecide;
-                  end
-                end
-                RunPick: begin
-                  if (round_match_q && pick_left_q) begin
-                    run_phase_q   <= RunGate;
-                    round_q       <= round_q + 1'b1;
-                    round_match_q <= 1'b0;
-                  end else begin
-                    run_phase_q <= RunOutWait;
-                    seek_q      <= SeekDecide;
-                  end
+                  run_phase_q  <= RunAssoc;
+                  assoc_more_q <= 1'b1;
+                  rescan_q     <= 1'b0;
+                  seek_q       <= SeekDecide;
                 end
                 default: begin
                   run_phase_q <= RunBirth;
@@ -480,15 +449,43 @@ module ovf_frame_ctl
           end
           if (step_end) begin
             again_q <= run_phase_q == RunGate && step_rsp_i.gate_more;
-            if (run_phase_q == RunGate) begin
-              gate_ran_q <= 1'b1;
+          end
+        end
+
+        // ASSOC steps until no free track is left. A truncated list that
+        // runs out stops the step, and its rescan runs as GATE steps of the
+        // slot before the ASSOC steps resume.
+        RunAssoc: begin
+          if (seek_q == SeekDecide) begin
+            if (end_now) begin
+              run_phase_q <= RunEnd;
+            end else if (again_q || rescan_q) begin
+              step_q        <= '0;
+              step_q.kind   <= StepGate;
+              step_q.client <= Client;
+              step_q.slot   <= rescan_slot_q;
+              step_q.first  <= !again_q;
+              step_q.rescan <= 1'b1;
+              seek_q        <= SeekRequest;
+            end else if (assoc_more_q) begin
+              step_q        <= '0;
+              step_q.kind   <= StepAssoc;
+              step_q.client <= Client;
+              step_q.slot   <= partition_i.first;
+              seek_q        <= SeekRequest;
+            end else begin
+              run_phase_q <= RunOutWait;
             end
-            if (run_phase_q == RunPick && step_rsp_i.matched) begin
-              round_match_q <= 1'b1;
-              pairs_q       <= pairs_q + 1'b1;
-            end
-            if (run_phase_q == RunPick && !step_rsp_i.matched) begin
-              pick_left_q <= 1'b1;
+          end
+          if (step_end) begin
+            if (step_q.kind == StepAssoc) begin
+              assoc_more_q  <= step_rsp_i.assoc_more;
+              rescan_q      <= step_rsp_i.rescan;
+              rescan_slot_q <= step_rsp_i.rescan_slot;
+              again_q       <= 1'b0;
+            end else begin
+              rescan_q <= 1'b0;
+              again_q  <= step_rsp_i.gate_more;
             end
           end
         end
@@ -497,11 +494,9 @@ module ovf_frame_ctl
           if (end_now) begin
             run_phase_q <= RunEnd;
           end else if (load_done_q) begin
-            run_phase_q   <= RunGate;
-            round_q       <= round_q + 1'b1;
-            round_match_q <= 1'b0;
-            seek_q        <= SeekSettle;
-            settle_q      <= '0;
+            run_phase_q <= RunGate;
+            seek_q      <= SeekSettle;
+            settle_q    <= '0;
           end
         end
 
@@ -510,10 +505,9 @@ module ovf_frame_ctl
           if (end_now) begin
             run_phase_q <= RunEnd;
           end else if (!drain_valid) begin
-            run_phase_q    <= RunUpdate;
-            seek_q         <= SeekSettle;
-            settle_q       <= '0;
-            birth_cursor_q <= '0;
+            run_phase_q <= RunUpdate;
+            seek_q      <= SeekSettle;
+            settle_q    <= '0;
           end
         end
 
@@ -533,14 +527,10 @@ module ovf_frame_ctl
               seek_q        <= SeekRequest;
             end
           end
-          // The cursor moves on at the grant, so the next candidate has
-          // settled by the end of the step.
           if (seek_q == SeekRequest && step_grant_i) begin
-            birth_cursor_q <= step_q.det + 1'b1;
-            settle_q       <= SettleWidth'(SettleCycles - 1);
+            settle_q <= SettleWidth'(SettleCycles - 1);
           end
           if (step_end) begin
-            births_q <= births_q + 1'b1;
             if ((DetCountWidth)'(step_q.det) + 1'b1 >= det_stored_i) begin
               birth_end_q <= 1'b1;
             end
@@ -568,7 +558,6 @@ module ovf_frame_ctl
           ey: run_ctx_q.desc.ey,
           r_min: run_ctx_q.params.r_min
       };
-  assign birth_cursor_o = birth_cursor_q;
 
   // Pulses
   logic assoc_start_q;
@@ -608,7 +597,8 @@ module ovf_frame_ctl
   );
 
   // DRAIN, COMPLETION AND SOFT RESET
-  assign births_left = det_stored_i - pairs_q - births_q;
+  // Held and born detections are both marked taken in the gate unit
+  assign births_left = det_stored_i - det_taken_i;
 
   always_comb begin
     drain_entry = '0;
@@ -699,7 +689,7 @@ module ovf_frame_ctl
   prefetch_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_valid_q && seek_q == SeekDecide && !again_q && walk_found
-                   && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate}
+                   && run_phase_q inside {RunPredict, RunGate, RunUpdate}
                    |-> walk_bits[walk_index])
   else $error("slot found by the walk is no longer marked");
 
@@ -709,7 +699,7 @@ module ovf_frame_ctl
 
   step_in_partition_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   step_valid_o && step_req_o.kind inside {StepPredict, StepGate, StepPick, StepUpdate}
+                   step_valid_o && step_req_o.kind inside {StepPredict, StepGate, StepAssoc, StepUpdate}
                    |-> step_req_o.slot >= partition_i.first && step_req_o.slot <= partition_i.last)
   else $error("step on a slot outside the partition");
 `endif

@@ -1,4 +1,4 @@
-// Gating and association state, and the gate side of GATE, PICK, UPDATE and BIRTH steps.
+// Gating and association: the gate side of GATE, ASSOC, UPDATE and BIRTH steps.
 module ovf_gate
   import ovf_pkg::*;
   import ovf_gate_pkg::*;
@@ -30,7 +30,7 @@ module ovf_gate
   output ovf_trk_req_t                 trk_req_o,
   input  logic                         trk_ready_i,
   input  logic                         trk_rvalid_i,
-  // The upper cursor bits are always zero
+  // Only the scratch words of the read rows are used
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic       [TrackRowWidth-1:0] trk_rdata_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -45,22 +45,22 @@ module ovf_gate
   output logic                         gate_done_o,
   output ovf_gate_rsp_t                gate_rsp_o,
   output ovf_det_t                     birth_det_o,
+  input  logic          [Cfg.Tracks-1:0] slot_valid_i,
   output logic          [Cfg.Tracks-1:0] slot_live_o,
   output logic          [Cfg.Tracks-1:0] slot_matched_o,
   output logic          [Cfg.Tracks-1:0] slot_npd_o,
   output logic          [Cfg.Tracks-1:0] slot_below_rmin_o,
-  input  logic            [DetWidth-1:0] birth_cursor_i     [Cfg.Clients],
   output logic         [Cfg.Clients-1:0] birth_next_valid_o,
-  output logic            [DetWidth-1:0] birth_next_o       [Cfg.Clients]
+  output logic            [DetWidth-1:0] birth_next_o       [Cfg.Clients],
+  output logic       [DetCountWidth-1:0] det_taken_o        [Cfg.Clients]
 );
 
   localparam int unsigned Clients    = Cfg.Clients;
   localparam int unsigned Tracks     = Cfg.Tracks;
-  localparam int unsigned Detections = Cfg.Detections;
-  localparam int unsigned DetAddrBits = $clog2(Detections);
   localparam int unsigned ClientBits = (Clients > 1) ? $clog2(Clients) : 1;
   localparam int unsigned SlotBits   = (Tracks > 1) ? $clog2(Tracks) : 1;
-  localparam int unsigned BlockBits  = $clog2(Detections / FenceStride);
+  localparam int unsigned ListAddrBits = SlotBits + ListWordWidth;
+  localparam int unsigned ListWidth  = $bits(ovf_list_word_t);
 
   // STEP CONTROL
   ovf_gate_state_e        state_q;
@@ -74,122 +74,112 @@ module ovf_gate
   f32_t                   lo_q;
   f32_t                   hi_q;
   logic [DetWidth-1:0]    cursor_q;
-  logic [31:0]            near_det_q;
-  f32_t                   near_dist_q;
-  ovf_near_list_t         list_q;
-  ovf_span_t              span_q;
-  logic                   walk_q;        // this step takes its candidate from the list
-  logic [ListCountWidth-1:0] check_q;
-  logic [BlockBits-1:0]   block_q;
+  logic                   bounded_q;
+  ovf_key_t               bound_q;
+  logic [ListCountWidth-1:0] saved_count_q;
+  logic                   saved_trunc_q;
+  logic                   more_q;
+  logic [ListWordWidth:0] issued_q;      // list words requested
+  logic [ListWordWidth:0] taken_q;       // list words taken
+  logic [ListWordWidth:0] words_q;       // list words to move
+  ovf_key_t               match_q;
   ovf_det_t               det_q;
-  logic                   matched_q;
   logic [$clog2(ResidualLatency+1)-1:0] timer_q;
   ovf_gate_rsp_t          rsp_q;
   logic                   done_q;
   ovf_det_t               birth_det_q;
-  logic                   scan_start;
   logic                   takes_part;
   logic [ClientBits-1:0]  client;
-  logic [SlotBits-1:0]    slot;
 
   assign client = step_q.client[ClientBits-1:0];
-  assign slot   = step_q.slot[SlotBits-1:0];
+
+  // Only the index bits in use are read
+  if (ClientBits < ClientWidth) begin : g_upper_client
+    logic [ClientWidth-ClientBits-1:0] unused_client;
+
+    assign unused_client = step_q.client[ClientWidth-1:ClientBits];
+  end
+
 
   always_comb begin
-    takes_part = 1'b0;
     case (step_i.kind)
-      StepGate, StepPick, StepBirth: takes_part = 1'b1;
-      StepUpdate:                    takes_part = step_i.matched;
-      default:                       takes_part = 1'b0;
+      StepGate, StepAssoc, StepBirth: takes_part = 1'b1;
+      StepUpdate:                     takes_part = step_i.matched;
+      default:                        takes_part = 1'b0;
     endcase
   end
 
-  // Rows read per step kind, in issue order
-  always_comb begin
-    case (step_q.kind)
-      StepGate:   reads_total = ReadCountWidth'(5);
-      StepUpdate: reads_total = ReadCountWidth'(2);
-      StepPick:   reads_total = ReadCountWidth'(1);
-      default:    reads_total = '0;
-    endcase
-  end
+  // Continuation steps also read the list state row
+  assign reads_total = (step_q.kind == StepUpdate) ? ReadCountWidth'(1)
+                     : step_q.first                ? ReadCountWidth'(2)
+                     :                               ReadCountWidth'(3);
+
+  // CANDIDATE LIST
+  logic                   cand_clear;
+  logic                   cand_restore;
+  logic                   cand_load;
+  logic                   cand_insert;
+  ovf_key_t               cand_key;
+  ovf_list_word_t         cand_word;
+  logic [ListCountWidth-1:0] cand_count;
+  logic                   cand_trunc;
+  ovf_list_word_t         list_rdata_q;
+
+  ovf_gate_cand u_cand (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .clear_i             (cand_clear),
+    .restore_i           (cand_restore),
+    .restore_count_i     (saved_count_q),
+    .restore_truncated_i (saved_trunc_q),
+    .load_i              (cand_load),
+    .load_index_i        (taken_q[ListWordWidth-1:0]),
+    .load_word_i         (list_rdata_q),
+    .insert_i            (cand_insert),
+    .key_i               (cand_key),
+    .word_index_i        (issued_q[ListWordWidth-1:0]),
+    .word_o              (cand_word),
+    .count_o             (cand_count),
+    .truncated_o         (cand_trunc)
+  );
 
   // SCAN
+  logic                 scan_start;
   logic                 scan_done;
   logic                 scan_more;
-  logic                 scan_hit;
   logic [DetWidth-1:0]  scan_cursor;
-  logic [31:0]          scan_near_det;
-  f32_t                 scan_near_dist;
-  ovf_near_list_t       scan_list;
-  ovf_span_t            scan_span;
   logic                 scan_rd_en;
   logic [DetWidth-1:0]  scan_rd_addr;
-  logic [DetWidth-1:0]  scan_ret_addr;
-  logic                 scan_wr_en;
-  logic [DetWidth-1:0]  scan_wr_addr;
-  ovf_best_t            scan_wr_data;
   logic                 scan_res_valid;
   ovf_residual_req_t    scan_res;
   logic                 scan_batch_valid;
   logic [NumLanes-1:0]  scan_batch_mask;
   logic                 scan_batch_last;
-  ovf_best_t            best_rdata;
-  logic                 best_wr;
-  logic [DetWidth-1:0]  best_wr_addr;
-  ovf_best_t            best_wr_data;
-  logic                 ret_matched;
-  logic                 ret_fresh;
 
-  logic [DetAddrBits-1:0] ret_index;
-  logic [DetAddrBits-1:0] wr_index;
-
-  assign ret_index = scan_ret_addr[DetAddrBits-1:0];
-
-  // Buffer addresses stay below Detections, so these bits are zero in small builds
-  if (DetAddrBits < DetWidth) begin : g_upper_addr
-    logic [2*(DetWidth-DetAddrBits)-1:0] unused_upper;
-
-    assign unused_upper = {scan_ret_addr[DetWidth-1:DetAddrBits],
-                           best_wr_addr[DetWidth-1:DetAddrBits]};
-  end
+  assign scan_start = state_q == GateStart;
 
   ovf_gate_scan u_scan (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_i         (scan_start),
-    .slot_i          (step_q.slot),
-    .round_i         (step_q.round),
     .first_i         (step_q.first),
     .h_i             (h_q),
     .lo_i            (lo_q),
     .hi_i            (hi_q),
     .cursor_i        (cursor_q),
-    .near_det_i      (near_det_q),
-    .near_dist_i     (near_dist_q),
-    .list_i          (list_q),
-    .span_i          (span_q),
+    .bounded_i       (bounded_q),
+    .bound_i         (bound_q),
     .gamma_i         (frame_ctx_i[client].params.gamma),
     .stored_i        (det_stored_i[client]),
     .fences_i        (fences_i[client]),
     .done_o          (scan_done),
     .more_o          (scan_more),
-    .hit_o           (scan_hit),
     .cursor_o        (scan_cursor),
-    .near_det_o      (scan_near_det),
-    .near_dist_o     (scan_near_dist),
-    .list_o          (scan_list),
-    .span_o          (scan_span),
     .rd_en_o         (scan_rd_en),
     .rd_addr_o       (scan_rd_addr),
-    .ret_addr_o      (scan_ret_addr),
     .det_i           (det_rd_data_i[client]),
-    .best_i          (best_rdata),
-    .det_matched_i   (ret_matched),
-    .det_fresh_i     (ret_fresh),
-    .wr_en_o         (scan_wr_en),
-    .wr_addr_o       (scan_wr_addr),
-    .wr_data_o       (scan_wr_data),
+    .pass_valid_o    (cand_insert),
+    .pass_key_o      (cand_key),
     .res_req_valid_o (scan_res_valid),
     .res_req_o       (scan_res),
     .batch_valid_o   (scan_batch_valid),
@@ -200,122 +190,154 @@ module ovf_gate
     .dist_i          (dist_i)
   );
 
-  // NEAR LIST
-  ovf_near_t              check_entry;
-  logic                   check_matched;
-  logic                   check_fresh;
-  logic                   check_last;
-  logic [Tracks-1:0]      list_valid;   // the slot scanned its window in this association
+  // DETECTION READS
+  logic fsm_det_rd;
 
-  assign check_entry = list_q.entry[check_q];
-  assign check_last  = !(check_q + 1'b1 < list_q.count);
+  assign fsm_det_rd    = state_q == GateDetRead;
+  assign det_rd_addr_o = scan_rd_en ? scan_rd_addr
+                       : (step_q.kind == StepBirth) ? step_q.det
+                       : match_q.addr;
 
-  // DETECTION AND ASSOCIATION READS
-  logic                fsm_det_rd;
-  logic [DetWidth-1:0] fsm_det_addr;
-  logic                det_rd;
-  logic [DetWidth-1:0] det_addr;
-  logic                near_ok;
-  logic                pick_match;
-
-  always_comb begin
-    fsm_det_rd   = (state_q == GateDetRead) && (step_q.kind != StepPick || near_ok);
-    fsm_det_addr = near_det_q[DetWidth-1:0];
-    if (state_q == GateReportRead) begin
-      fsm_det_rd   = !check_matched;
-      fsm_det_addr = check_entry.addr;
-    end else if (step_q.kind == StepBirth) begin
-      fsm_det_addr = step_q.det;
-    end
-  end
-
-  assign det_rd   = scan_rd_en || fsm_det_rd;
-  assign det_addr = scan_rd_en ? scan_rd_addr : fsm_det_addr;
-  assign near_ok  = (near_det_q != NoDetection) && (near_det_q < 32'(det_stored_i[client]));
-
-  assign det_rd_addr_o = det_addr;
   always_comb begin
     det_rd_en_o = '0;
-    det_rd_en_o[client] = det_rd;
+    det_rd_en_o[client] = scan_rd_en || fsm_det_rd;
   end
 
-  // Best pair writes of the scan and of the list report
-  assign best_wr      = scan_wr_en || (state_q == GateReportWrite);
-  assign best_wr_addr = scan_wr_en ? scan_wr_addr : check_entry.addr;
-  assign best_wr_data = scan_wr_en ? scan_wr_data
-                                   : '{distance: check_entry.distance, slot: step_q.slot,
-                                       round: step_q.round};
-  assign wr_index     = best_wr_addr[DetAddrBits-1:0];
+  // MATCHING
+  logic                     match_start;
+  logic                     match_done;
+  logic                     match_more;
+  logic                     match_rescan;
+  logic [SlotWidth-1:0]     match_rescan_slot;
+  logic [6:0]               match_proposals;
+  logic                     match_list_req;
+  logic [SlotWidth-1:0]     match_list_slot;
+  logic [ListWordWidth-1:0] match_list_word;
+  logic                     pos_wr;
+  logic [SlotWidth-1:0]     pos_slot;
+  logic [ListPosWidth-1:0]  pos_wdata;
+  logic                     list_ready;
+  logic                     slot_reset;
 
-  // ASSOCIATION STORE
-  logic gate_end;
-  logic pick_end;
-  logic near_fresh;
-  logic near_barred;
+  assign match_start = state_q == GateIdle && step_start_i && step_i.kind == StepAssoc;
+  assign list_ready  = state_q == GateDone && step_q.kind == StepGate && !more_q;
+  assign slot_reset  = (step_done_i && step_i.kind == StepPredict)
+                    || (step_start_i && step_i.kind == StepBirth);
 
-  assign gate_end = (state_q == GateDone) && (step_q.kind == StepGate) && !rsp_q.more;
-  assign pick_end = (state_q == GateDone) && (step_q.kind == StepPick) && matched_q;
-
-  ovf_gate_assoc #(
+  ovf_gate_match #(
     .Cfg (Cfg)
-  ) u_assoc (
+  ) u_match (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .client_clear_i     (client_clear_i),
-    .assoc_start_i      (assoc_start_i),
-    .client_i           (step_q.client),
-    .slot_i             (step_q.slot),
-    .round_i            (step_q.round),
-    .rd_en_i            (det_rd),
-    .rd_addr_i          (det_addr[DetAddrBits-1:0]),
-    .wr_en_i            (best_wr),
-    .wr_addr_i          (wr_index),
-    .wr_data_i          (best_wr_data),
-    .best_o             (best_rdata),
-    .ret_addr_i         (ret_index),
-    .ret_matched_o      (ret_matched),
-    .ret_fresh_o        (ret_fresh),
-    .check_addr_i       (check_entry.addr[DetAddrBits-1:0]),
-    .check_matched_o    (check_matched),
-    .check_fresh_o      (check_fresh),
-    .near_addr_i        (near_det_q[DetAddrBits-1:0]),
-    .near_dist_i        (near_dist_q),
-    .near_fresh_o       (near_fresh),
-    .near_barred_o      (near_barred),
-    .pick_i             (pick_end),
-    .bound_wr_i         (state_q == GateBound),
-    .block_i            (block_q),
-    .bound_dist_i       (list_q.entry[ListSize-1].distance),
+    .pass_start_i       (assoc_start_i),
     .det_stored_i       (det_stored_i),
-    .birth_cursor_i     (birth_cursor_i),
+    .slot_valid_i       (slot_valid_i),
+    .start_i            (match_start),
+    .client_i           (step_i.client),
+    .first_i            (partition_i[step_i.client[ClientBits-1:0]].first),
+    .last_i             (partition_i[step_i.client[ClientBits-1:0]].last),
+    .done_o             (match_done),
+    .more_o             (match_more),
+    .rescan_o           (match_rescan),
+    .rescan_slot_o      (match_rescan_slot),
+    .proposals_o        (match_proposals),
+    .slot_reset_i       (slot_reset),
+    .slot_reset_slot_i  (step_i.slot),
+    .list_ready_i       (list_ready),
+    .list_slot_i        (step_q.slot),
+    .list_filled_i      (cand_count != '0),
+    .list_req_o         (match_list_req),
+    .list_slot_o        (match_list_slot),
+    .list_word_o        (match_list_word),
+    .list_data_i        (list_rdata_q),
+    .pos_wr_o           (pos_wr),
+    .pos_slot_o         (pos_slot),
+    .pos_o              (pos_wdata),
+    .holds_o            (slot_matched_o),
+    .birth_i            (step_start_i && step_i.kind == StepBirth),
+    .birth_client_i     (step_i.client),
+    .birth_det_i        (step_i.det),
     .birth_next_valid_o (birth_next_valid_o),
-    .birth_next_o       (birth_next_o)
+    .birth_next_o       (birth_next_o),
+    .taken_o            (det_taken_o)
   );
 
-  assign pick_match = near_ok && near_fresh
-                    && (best_rdata.round == step_q.round) && (best_rdata.slot == step_q.slot)
-                    && !near_barred;
+  // LIST STORE AND HELD POSITIONS
+  logic [ListPosWidth-1:0] pos_rdata;
+  logic [ListPosWidth-1:0] pos_rdata_q;
 
-  // A list entry is reported as a scan would report it
-  logic report_improves;
+  // One word of four entries per request. Read data is registered before
+  // any use, because the macro output arrives late in the cycle.
+  logic                    list_req;
+  logic                    list_we;
+  logic [SlotWidth-1:0]    list_slot;
+  logic [ListWordWidth-1:0] list_word;
+  logic [ListAddrBits-1:0] list_addr;
+  logic [ListWidth-1:0]    list_rdata;
+  logic                    list_fsm_rd;
+  logic                    list_fsm_wr;
 
-  assign report_improves = !(check_fresh && best_rdata.round == step_q.round)
-                         || f32_lt(check_entry.distance, best_rdata.distance)
-                         || (!f32_lt(best_rdata.distance, check_entry.distance)
-                             && step_q.slot < best_rdata.slot);
+  assign list_fsm_rd = (state_q == GateLoad && issued_q < words_q)
+                    || state_q == GateBound || state_q == GateEntryRead;
+  assign list_fsm_wr = state_q == GateStore && issued_q < words_q;
+  assign list_req    = match_list_req || list_fsm_rd || list_fsm_wr;
+  assign list_we     = list_fsm_wr;
+  assign list_slot   = match_list_req ? match_list_slot : step_q.slot;
+  assign list_word   = match_list_req ? match_list_word
+                     : (state_q == GateEntryRead) ? ListWordWidth'(pos_rdata_q >> WordPosWidth)
+                     : (state_q == GateBound) ? ListWordWidth'(ListWords - 1)
+                     : issued_q[ListWordWidth-1:0];
+  assign list_addr   = {list_slot[SlotBits-1:0], list_word};
 
-  // BLOCK SPAN
-  logic [BlockBits-1:0] span_first_block;
-  logic [BlockBits-1:0] span_last_block;
+  ovf_sram_1p #(
+    .Depth (Tracks * ListWords),
+    .Width (ListWidth)
+  ) u_lists (
+    .clk_i   (clk_i),
+    .req_i   (list_req),
+    .we_i    (list_we),
+    .addr_i  (list_addr),
+    .wdata_i (cand_word),
+    .wmask_i ('1),
+    .rdata_o (list_rdata)
+  );
 
-  assign span_first_block = span_q.first[BlockBits-1:0];
-  assign span_last_block  = span_q.last[BlockBits-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_rdata_q <= '0;
+    end else begin
+      list_rdata_q <= ovf_list_word_t'(list_rdata);
+    end
+  end
 
-  // Blocks stay below Blocks, so these bits are zero in small builds
-  if (BlockBits < BlockWidth) begin : g_upper_block
-    logic [2*(BlockWidth-BlockBits)-1:0] unused_block;
+  // HELD POSITIONS
+  ovf_sram_1p #(
+    .Depth (Tracks),
+    .Width (ListPosWidth)
+  ) u_pos (
+    .clk_i   (clk_i),
+    .req_i   (pos_wr || (state_q == GateIdle && step_start_i && step_i.kind == StepUpdate)),
+    .we_i    (pos_wr),
+    .addr_i  (pos_wr ? pos_slot[SlotBits-1:0] : step_i.slot[SlotBits-1:0]),
+    .wdata_i (pos_wdata),
+    .wmask_i ('1),
+    .rdata_o (pos_rdata)
+  );
 
-    assign unused_block = {span_q.first[BlockWidth-1:BlockBits], span_q.last[BlockWidth-1:BlockBits]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_rdata_q <= '0;
+    end else begin
+      pos_rdata_q <= pos_rdata;
+    end
+  end
+
+  if (SlotBits < SlotWidth) begin : g_upper_slot
+    logic [3*(SlotWidth-SlotBits)-1:0] unused_slot;
+
+    assign unused_slot = {step_q.slot[SlotWidth-1:SlotBits], pos_slot[SlotWidth-1:SlotBits],
+                          list_slot[SlotWidth-1:SlotBits]};
   end
 
   // TRACK PORT
@@ -323,22 +345,36 @@ module ovf_gate
     .state_i        (state_q),
     .client_i       (step_q.client),
     .slot_i         (step_q.slot),
-    .kind_i         (step_q.kind),
     .reads_issued_i (reads_issued_q),
     .reads_total_i  (reads_total),
-    .walk_i         (walk_q),
     .cursor_i       (cursor_q),
-    .near_det_i     (near_det_q),
-    .near_dist_i    (near_dist_q),
-    .list_i         (list_q),
-    .span_i         (span_q),
-    .det_index_i    (det_q.index),
+    .bounded_i      (bounded_q),
+    .bound_i        (bound_q),
+    .count_i        (cand_count),
+    .truncated_i    (cand_trunc),
     .valid_o        (trk_valid_o),
     .req_o          (trk_req_o)
   );
 
   // STEP SEQUENCE
-  assign scan_start = state_q == GateStart;
+  logic [ListWordWidth:0] count_words;
+  logic [ListWordWidth:0] saved_words;
+
+  assign count_words = (ListWordWidth + 1)'((cand_count + ListCountWidth'(WordEntries - 1))
+                                            >> WordPosWidth);
+  assign saved_words = (ListWordWidth + 1)'((saved_count_q + ListCountWidth'(WordEntries - 1))
+                                            >> WordPosWidth);
+
+  assign cand_clear   = state_q == GateRead && reads_back_q == reads_total
+                     && step_q.kind == StepGate;
+  // A list word is taken two cycles after its request
+  logic load_wait_q;
+  logic load_take_q;
+  logic load_end;
+
+  assign load_end     = state_q == GateLoad && taken_q == words_q && !load_wait_q && !load_take_q;
+  assign cand_load    = state_q == GateLoad && load_take_q;
+  assign cand_restore = load_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,15 +386,18 @@ module ovf_gate
       lo_q           <= '0;
       hi_q           <= '0;
       cursor_q       <= '0;
-      near_det_q     <= NoDetection;
-      near_dist_q    <= F32PosInf;
-      list_q         <= '0;
-      span_q         <= '0;
-      walk_q         <= 1'b0;
-      check_q        <= '0;
-      block_q        <= '0;
+      bounded_q      <= 1'b0;
+      bound_q        <= '0;
+      saved_count_q  <= '0;
+      saved_trunc_q  <= 1'b0;
+      more_q         <= 1'b0;
+      issued_q       <= '0;
+      taken_q        <= '0;
+      words_q        <= '0;
+      load_wait_q    <= 1'b0;
+      load_take_q    <= 1'b0;
+      match_q        <= '0;
       det_q          <= '0;
-      matched_q      <= 1'b0;
       timer_q        <= '0;
       rsp_q          <= '0;
       done_q         <= 1'b0;
@@ -369,7 +408,7 @@ module ovf_gate
       // Read data comes back in issue order
       if (trk_rvalid_i && state_q == GateRead) begin
         reads_back_q <= reads_back_q + 1'b1;
-        case (gate_read_row(step_q.kind, reads_back_q))
+        case (gate_read_row(reads_back_q))
           RowPredict: begin
             h_q <= {trk_rdata_i[2*WordWidth+:WordWidth], trk_rdata_i[WordWidth+:WordWidth],
                     trk_rdata_i[0+:WordWidth]};
@@ -379,26 +418,12 @@ module ovf_gate
             hi_q     <= trk_rdata_i[WordWidth+:WordWidth];
             cursor_q <= trk_rdata_i[3*WordWidth+:DetWidth];
           end
-          RowAddr: begin
-            for (int e = 0; e < HeadEntries; e++) begin
-              list_q.entry[e].addr <= trk_rdata_i[3*WordWidth+DetWidth*e+:DetWidth];
-            end
-            list_q.more <= trk_rdata_i[3*WordWidth+MoreBit];
-          end
-          RowList: begin
-            for (int e = HeadEntries - 1; e < ListSize; e++) begin
-              list_q.entry[e].distance <= trk_rdata_i[WordWidth*(e-HeadEntries+1)+:WordWidth];
-            end
-            for (int e = HeadEntries; e < ListSize; e++) begin
-              list_q.entry[e].addr <= trk_rdata_i[3*WordWidth+DetWidth*(e-HeadEntries)+:DetWidth];
-            end
-            span_q <= trk_rdata_i[3*WordWidth+SpanLsb+:$bits(ovf_span_t)];
-          end
           default: begin
-            near_det_q    <= trk_rdata_i[0+:WordWidth];
-            near_dist_q   <= trk_rdata_i[WordWidth+:WordWidth];
-            list_q.entry[0].distance <= trk_rdata_i[2*WordWidth+:WordWidth];
-            list_q.entry[1].distance <= trk_rdata_i[3*WordWidth+:WordWidth];
+            bound_q       <= '{distance: trk_rdata_i[0+:WordWidth],
+                               addr:     trk_rdata_i[WordWidth+:DetWidth]};
+            saved_count_q <= trk_rdata_i[WordWidth+StateCountLsb+:ListCountWidth];
+            bounded_q     <= trk_rdata_i[WordWidth+StateBoundBit];
+            saved_trunc_q <= trk_rdata_i[WordWidth+StateTruncBit];
           end
         endcase
       end
@@ -410,8 +435,12 @@ module ovf_gate
             reads_issued_q <= '0;
             reads_back_q   <= '0;
             rsp_q          <= '0;
-            matched_q      <= 1'b0;
-            state_q        <= (step_i.kind == StepBirth) ? GateDetRead : GateRead;
+            more_q         <= 1'b0;
+            case (step_i.kind)
+              StepBirth: state_q <= GateDetRead;
+              StepAssoc: state_q <= GateMatch;
+              default:   state_q <= GateRead;
+            endcase
           end
         end
 
@@ -420,80 +449,52 @@ module ovf_gate
             reads_issued_q <= reads_issued_q + 1'b1;
           end
           if (reads_back_q == reads_total) begin
-            check_q      <= '0;
-            walk_q       <= 1'b0;
-            list_q.count <= near_list_count(list_q);
-            if (step_q.kind != StepGate) begin
-              state_q <= GateDetRead;
-            end else if (step_q.first && list_valid[slot]) begin
-              state_q <= GateListCheck;
+            issued_q    <= '0;
+            taken_q     <= '0;
+            load_wait_q <= 1'b0;
+            load_take_q <= 1'b0;
+            if (step_q.kind == StepUpdate) begin
+              state_q <= GateEntryRead;
+            end else if (step_q.first && step_q.rescan) begin
+              bounded_q <= 1'b1;
+              state_q   <= GateBound;
+            end else if (step_q.first) begin
+              bounded_q <= 1'b0;
+              state_q   <= GateStart;
             end else begin
-              state_q <= GateStart;
+              words_q <= saved_words;
+              state_q <= GateLoad;
             end
           end
         end
 
-        // Later rounds take the first unmatched list entry without engine
-        // work. An exhausted list that overflowed rescans the window, one
-        // that did not has no candidate left.
-        GateListCheck: begin
-          if (check_q < list_q.count && !check_matched) begin
-            near_det_q  <= 32'(check_entry.addr);
-            near_dist_q <= check_entry.distance;
-            walk_q      <= 1'b1;
-            rsp_q.hit   <= 1'b1;
-            state_q     <= GateReportRead;
-          end else if (!check_last) begin
-            check_q <= check_q + 1'b1;
-          end else if (list_q.more) begin
+        // Words of the list kept by the previous step
+        GateLoad: begin
+          if (issued_q < words_q) begin
+            issued_q <= issued_q + 1'b1;
+          end
+          load_wait_q <= issued_q < words_q;
+          load_take_q <= load_wait_q;
+          if (load_take_q) begin
+            taken_q <= taken_q + 1'b1;
+          end
+          if (load_end) begin
             state_q <= GateStart;
-          end else begin
-            near_det_q  <= NoDetection;
-            near_dist_q <= F32PosInf;
-            state_q     <= GateWriteNear;
           end
         end
 
-        // Matched entries are skipped, the others read their best pair
-        GateReportRead: begin
-          if (!check_matched) begin
-            state_q <= GateReportCheck;
-          end else if (!check_last) begin
-            check_q <= check_q + 1'b1;
-          end else begin
-            block_q <= span_first_block;
-            state_q <= (list_q.more && span_q.valid) ? GateBound : GateWriteNear;
-          end
-        end
-
-        GateReportCheck: begin
-          if (report_improves) begin
-            state_q <= GateReportWrite;
-          end else if (!check_last) begin
-            check_q <= check_q + 1'b1;
-            state_q <= GateReportRead;
-          end else begin
-            block_q <= span_first_block;
-            state_q <= (list_q.more && span_q.valid) ? GateBound : GateWriteNear;
-          end
-        end
-
-        GateReportWrite: begin
-          if (!check_last) begin
-            check_q <= check_q + 1'b1;
-            state_q <= GateReportRead;
-          end else begin
-            block_q <= span_first_block;
-            state_q <= (list_q.more && span_q.valid) ? GateBound : GateWriteNear;
-          end
-        end
-
+        // The last key of a truncated list is entry 31 of the full list
         GateBound: begin
-          if (block_q == span_last_block) begin
-            state_q <= GateWriteNear;
-          end else begin
-            block_q <= block_q + 1'b1;
-          end
+          state_q <= GateBoundWait;
+        end
+
+        GateBoundWait: begin
+          state_q <= GateBoundTake;
+        end
+
+        GateBoundTake: begin
+          bound_q <= list_rdata_q[WordEntries-1].key;
+          state_q <= GateStart;
         end
 
         GateStart: begin
@@ -502,39 +503,46 @@ module ovf_gate
 
         GateScan: begin
           if (scan_done) begin
-            rsp_q.more  <= scan_more;
-            rsp_q.hit   <= scan_hit;
-            cursor_q    <= scan_cursor;
-            near_det_q  <= scan_near_det;
-            near_dist_q <= scan_near_dist;
-            list_q      <= scan_list;
-            span_q      <= scan_span;
-            state_q     <= scan_more ? GateWriteCursor : GateWriteNear;
+            more_q   <= scan_more;
+            cursor_q <= scan_cursor;
+            issued_q <= '0;
+            words_q  <= count_words;
+            state_q  <= GateStore;
+          end
+        end
+
+        GateStore: begin
+          if (issued_q < words_q) begin
+            issued_q <= issued_q + 1'b1;
+          end else begin
+            rsp_q.more <= more_q;
+            state_q    <= more_q ? GateWriteCursor : GateDone;
           end
         end
 
         GateWriteCursor: begin
           if (trk_ready_i) begin
-            state_q <= GateWriteNear;
+            state_q <= GateWriteState;
           end
         end
 
-        GateWriteNear: begin
-          if (trk_ready_i) begin
-            state_q <= walk_q ? GateDone : GateWriteAddr;
-          end
-        end
-
-        GateWriteAddr: begin
-          if (trk_ready_i) begin
-            state_q <= GateWriteList;
-          end
-        end
-
-        GateWriteList: begin
+        GateWriteState: begin
           if (trk_ready_i) begin
             state_q <= GateDone;
           end
+        end
+
+        GateEntryRead: begin
+          state_q <= GateEntryWait;
+        end
+
+        GateEntryWait: begin
+          state_q <= GateEntryTake;
+        end
+
+        GateEntryTake: begin
+          match_q <= list_rdata_q[pos_rdata_q[WordPosWidth-1:0]].key;
+          state_q <= GateDetRead;
         end
 
         GateDetRead: begin
@@ -543,26 +551,12 @@ module ovf_gate
 
         GateDetWait: begin
           det_q <= det_rd_data_i[client];
-          case (step_q.kind)
-            StepBirth: begin
-              birth_det_q     <= det_rd_data_i[client];
-              rsp_q.det_index <= 32'(det_rd_data_i[client].index);
-              state_q         <= GateDone;
-            end
-            StepPick: begin
-              matched_q     <= pick_match;
-              rsp_q.matched <= pick_match;
-              state_q       <= pick_match ? GateWriteMatch : GateDone;
-            end
-            default: begin
-              state_q <= GateResidual;
-            end
-          endcase
-        end
-
-        GateWriteMatch: begin
-          if (trk_ready_i) begin
-            state_q <= GateDone;
+          if (step_q.kind == StepBirth) begin
+            birth_det_q     <= det_rd_data_i[client];
+            rsp_q.det_index <= 32'(det_rd_data_i[client].index);
+            state_q         <= GateDone;
+          end else begin
+            state_q <= GateResidual;
           end
         end
 
@@ -582,8 +576,18 @@ module ovf_gate
         GateBatch: begin
           if (batch_ack_i) begin
             rsp_q.det_index <= 32'(det_q.index);
-            rsp_q.distance  <= near_dist_q;
+            rsp_q.distance  <= match_q.distance;
             state_q         <= GateDone;
+          end
+        end
+
+        GateMatch: begin
+          if (match_done) begin
+            rsp_q.more   <= match_more;
+            rsp_q.rescan <= match_rescan;
+            rsp_q.slot      <= match_rescan_slot;
+            rsp_q.proposals <= match_proposals;
+            state_q      <= GateDone;
           end
         end
 
@@ -623,30 +627,16 @@ module ovf_gate
   end
 
   // SLOT FLAGS
-  logic scan_end;
-
-  assign scan_end = (state_q == GateDone) && (step_q.kind == StepGate) && !walk_q;
-
   ovf_gate_slots #(
     .Cfg (Cfg)
   ) u_slots (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .partition_i    (partition_i),
-    .client_clear_i (client_clear_i),
-    .assoc_start_i  (assoc_start_i),
     .predict_end_i  (step_done_i && (step_i.kind == StepPredict)),
     .predict_slot_i (step_i.slot),
     .npd_i          (step_rsp_i.npd),
     .below_rmin_i   (step_rsp_i.below_rmin),
-    .slot_i         (step_q.slot),
-    .gate_end_i     (gate_end),
-    .hit_i          (rsp_q.hit),
-    .pick_end_i     (pick_end),
-    .scan_end_i     (scan_end),
-    .list_valid_o   (list_valid),
     .live_o         (slot_live_o),
-    .matched_o      (slot_matched_o),
     .npd_o          (slot_npd_o),
     .below_rmin_o   (slot_below_rmin_o)
   );
@@ -660,19 +650,17 @@ module ovf_gate
   a_start_when_idle: assert property (step_start_i && takes_part |-> state_q == GateIdle);
   a_rvalid_expected: assert property (trk_rvalid_i |-> state_q == GateRead && reads_back_q < reads_issued_q);
   a_one_det_reader: assert property (!(scan_rd_en && fsm_det_rd));
+  a_one_list_user: assert property (!(match_list_req && (list_fsm_rd || list_fsm_wr)));
   a_batch_held: assert property (batch_valid_o && !batch_ack_i |=> batch_valid_o);
   a_dist_in_gate_step: assert property (dist_valid_i |-> state_q == GateScan);
-  a_write_in_buffer: assert property (scan_wr_en |-> 32'(scan_wr_addr) < Detections);
   a_client_in_range: assert property (state_q != GateIdle |-> 32'(step_q.client) < Clients);
   a_slot_in_range: assert property (state_q != GateIdle |-> 32'(step_q.slot) < Tracks);
-  a_list_check_gate: assert property (state_q == GateListCheck |-> step_q.kind == StepGate && step_q.first);
-  a_walk_has_near: assert property (walk_q && state_q == GateWriteNear |-> near_det_q != NoDetection);
-  a_walk_no_scan: assert property (walk_q |-> state_q != GateStart && state_q != GateScan);
-  a_report_in_list: assert property (state_q == GateReportRead |-> check_q < list_q.count);
-  a_bound_in_span: assert property (state_q == GateBound |-> span_q.valid && list_q.more
-                                    && block_q >= span_first_block && block_q <= span_last_block);
-  a_bound_passes: assert property (state_q == GateBound |-> f32_le(list_q.entry[ListSize-1].distance,
-                                                                frame_ctx_i[client].params.gamma));
+  a_rescan_full: assert property (state_q == GateBoundTake |-> list_rdata_q[WordEntries-1].last
+                                  && list_rdata_q[WordEntries-1].truncated);
+  a_match_held: assert property (state_q == GateEntryTake |-> slot_matched_o[step_q.slot[SlotBits-1:0]]);
+  a_match_stored: assert property (state_q == GateDetRead && step_q.kind == StepUpdate
+                                   |-> 32'(match_q.addr) < 32'(det_stored_i[client]));
+  a_store_count: assert property (state_q == GateStore |-> words_q == count_words);
 `endif
 
 endmodule

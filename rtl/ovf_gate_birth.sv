@@ -1,4 +1,4 @@
-// Lowest unmatched stored detection at or after the birth cursor, two cycles behind.
+// Lowest stored detection without a holder, two cycles behind.
 module ovf_gate_birth
   import ovf_pkg::*;
 #(
@@ -6,9 +6,8 @@ module ovf_gate_birth
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
-  input  logic [    Cfg.Detections-1:0] matched_i,
+  input  logic [    Cfg.Detections-1:0] held_i,
   input  logic [     DetCountWidth-1:0] stored_i,
-  input  logic [          DetWidth-1:0] cursor_i,
   output logic                          valid_o,
   output logic [          DetWidth-1:0] next_o
 );
@@ -25,13 +24,11 @@ module ovf_gate_birth
   logic [ Groups-1:0] group_valid_q;
   logic [LowBits-1:0] group_index_q [Groups];
 
-  logic [Detections:0] from_cursor;
-  logic [Detections:0] below_stored;
   logic [Detections-1:0] candidates;
 
-  assign from_cursor  = ~((Detections + 1)'(1) << cursor_i) + 1'b1;
-  assign below_stored = ((Detections + 1)'(1) << stored_i) - 1'b1;
-  assign candidates   = Detections'(from_cursor & below_stored) & ~matched_i;
+  // Entries at and above the stored count are never held, so the count is
+  // compared with the result instead of masking the vector.
+  assign candidates = ~held_i;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     ovf_prio_enc #(
@@ -72,7 +69,7 @@ module ovf_gate_birth
       valid_o <= 1'b0;
       next_o  <= '0;
     end else begin
-      valid_o <= any_valid;
+      valid_o <= any_valid && (DetCountWidth'({group, group_index_q[group]}) < stored_i);
       next_o  <= DetWidth'({group, group_index_q[group]});
     end
   end

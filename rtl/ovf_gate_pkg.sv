@@ -1,64 +1,43 @@
-// Binary32 compares and association store types of the gate unit.
+// Binary32 compares, candidate list formats and step states of the gate unit.
 package ovf_gate_pkg;
   import ovf_pkg::*;
 
   localparam f32_t F32PosInf = 32'h7f80_0000;
   localparam f32_t F32Pi     = 32'h4049_0fdb;
 
-  // Best pair of a detection in one association round
-  typedef struct packed {
-    f32_t                  distance;
-    logic [SlotWidth-1:0]  slot;
-    logic [RoundWidth-1:0] round;
-  } ovf_best_t;
+  // CANDIDATE LISTS
+  localparam int unsigned ListSize        = 32;
+  localparam int unsigned ListPosWidth    = $clog2(ListSize);
+  localparam int unsigned ListCountWidth  = $clog2(ListSize + 1);
+  localparam int unsigned WordEntries     = 4;   // entries per list store word
+  localparam int unsigned WordPosWidth    = $clog2(WordEntries);
+  localparam int unsigned ListWords       = ListSize / WordEntries;
+  localparam int unsigned ListWordWidth   = $clog2(ListWords);
+  localparam int unsigned MaxProposals    = 64;  // per ASSOC step
 
-  // Nearest passing candidates of a track, kept in its scratch between rounds
-  localparam int unsigned ListSize       = 5;
-  localparam int unsigned ListCountWidth = $clog2(ListSize + 1);
-
+  // Key of a pair, ordered by distance and then buffer address
   typedef struct packed {
     f32_t                distance;
     logic [DetWidth-1:0] addr;
-  } ovf_near_t;
+  } ovf_key_t;
 
+  // A stored entry knows whether it ends its list
   typedef struct packed {
-    ovf_near_t [ListSize-1:0] entry;   // entry 0 is the nearest
-    logic [ListCountWidth-1:0] count;
-    logic                      more;    // passing candidates fell off the end
-  } ovf_near_list_t;
+    ovf_key_t key;
+    logic     last;
+    logic     truncated;   // on the last entry: passing pairs fell off the list
+  } ovf_entry_t;
 
-  // Blocks of FenceStride buffer entries that hold the window
-  localparam int unsigned BlockWidth = $clog2(FencesPerClient);
+  typedef ovf_entry_t [WordEntries-1:0] ovf_list_word_t;
 
+  // Holder of a detection in the association store
   typedef struct packed {
-    logic                  valid;
-    logic [BlockWidth-1:0] last;
-    logic [BlockWidth-1:0] first;
-  } ovf_span_t;
-
-  // Unused entries hold +inf, which no passing distance reaches
-  function automatic ovf_near_list_t near_list_empty();
-    ovf_near_list_t list;
-    list = '0;
-    for (int e = 0; e < ListSize; e++) begin
-      list.entry[e].distance = F32PosInf;
-    end
-    return list;
-  endfunction
-
-  // Only the distances decide the count
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [ListCountWidth-1:0] near_list_count(ovf_near_list_t list);
-    logic [ListCountWidth-1:0] count;
-    count = '0;
-    for (int e = 0; e < ListSize; e++) begin
-      if (list.entry[e].distance != F32PosInf) begin
-        count = ListCountWidth'(e + 1);
-      end
-    end
-    return count;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+    logic [SlotWidth-1:0]    slot;
+    f32_t                    distance;
+    logic [ListPosWidth-1:0] pos;         // its place in the holder's list
+    logic                    last;
+    logic                    truncated;
+  } ovf_holder_t;
 
   // Only some bits of the operand decide these two tests
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,72 +69,63 @@ package ovf_gate_pkg;
     return !f32_lt(b, a);
   endfunction
 
-  // Order of the near list, by distance and then buffer address
-  function automatic logic near_lt(ovf_near_t a, ovf_near_t b);
+  function automatic logic key_lt(ovf_key_t a, ovf_key_t b);
     return f32_lt(a.distance, b.distance)
         || (!f32_lt(b.distance, a.distance) && a.addr < b.addr);
   endfunction
 
-  // GATE STEP SEQUENCE
+  // Holder order, by distance and then slot
+  function automatic logic holder_lt(f32_t a_distance, logic [SlotWidth-1:0] a_slot,
+                                     f32_t b_distance, logic [SlotWidth-1:0] b_slot);
+    return f32_lt(a_distance, b_distance)
+        || (!f32_lt(b_distance, a_distance) && a_slot < b_slot);
+  endfunction
+
+  // GATE, UPDATE AND BIRTH STEP SEQUENCE
   typedef enum logic [4:0] {
     GateIdle,
     GateRead,
-    GateListCheck,
-    GateReportRead,
-    GateReportCheck,
-    GateReportWrite,
+    GateLoad,
     GateBound,
+    GateBoundWait,
+    GateBoundTake,
     GateStart,
     GateScan,
+    GateStore,
     GateWriteCursor,
-    GateWriteNear,
-    GateWriteAddr,
-    GateWriteList,
+    GateWriteState,
+    GateEntryRead,
+    GateEntryWait,
+    GateEntryTake,
     GateDetRead,
     GateDetWait,
-    GateWriteMatch,
     GateResidual,
     GateResWait,
     GateBatch,
+    GateMatch,
     GateDone
   } ovf_gate_state_e;
 
   // Scratch rows read and written by the steps
   localparam int unsigned WordWidth      = 32;
-  localparam int unsigned ReadCountWidth = 3;
-  localparam logic [RowWidth-1:0] RowMatch   = RowWidth'(RecMatchDet / 4);
+  localparam int unsigned ReadCountWidth = 2;
   localparam logic [RowWidth-1:0] RowPredict = RowWidth'(RecRHat / 4);
   localparam logic [RowWidth-1:0] RowWindow  = RowWidth'(RecWinLo / 4);
-  localparam logic [RowWidth-1:0] RowNear    = RowWidth'(RecNearDet / 4);
-  localparam logic [RowWidth-1:0] RowAddr    = RowWidth'(RecListAddr / 4);
-  localparam logic [RowWidth-1:0] RowList    = RowWidth'(RecListFar / 4);
+  localparam logic [RowWidth-1:0] RowList    = RowWidth'(RecBoundDist / 4);
 
-  // Near list layout in the free scratch words, which fixes the list at five
-  // entries. Distances 0 and 1 sit beside the nearest in row 13, addresses 0
-  // to 2 and the overflow flag in word 59, distances 2 to 4 in words 60 to 62,
-  // addresses 3 and 4 and the window blocks in word 63.
-  localparam int unsigned HeadEntries = 3;
-  localparam int unsigned MoreBit     = HeadEntries * DetWidth;
-  localparam int unsigned SpanLsb     = (ListSize - HeadEntries) * DetWidth;
+  // List state word: key address, length and flags
+  localparam int unsigned StateCountLsb = DetWidth;
+  localparam int unsigned StateBoundBit = DetWidth + ListCountWidth;
+  localparam int unsigned StateTruncBit = StateBoundBit + 1;
 
   // Row of each read of a step, in issue order
-  function automatic logic [RowWidth-1:0] gate_read_row(ovf_step_e kind,
-                                                        logic [ReadCountWidth-1:0] index);
+  function automatic logic [RowWidth-1:0] gate_read_row(logic [ReadCountWidth-1:0] index);
     logic [RowWidth-1:0] row;
-    if (kind == StepPick) begin
-      row = RowNear;
-    end else if (index == '0) begin
-      row = RowPredict;
-    end else if (kind == StepUpdate) begin
-      row = RowNear;
-    end else begin
-      case (index)
-        ReadCountWidth'(1): row = RowWindow;
-        ReadCountWidth'(2): row = RowNear;
-        ReadCountWidth'(3): row = RowAddr;
-        default:            row = RowList;
-      endcase
-    end
+    case (index)
+      ReadCountWidth'(0): row = RowPredict;
+      ReadCountWidth'(1): row = RowWindow;
+      default:            row = RowList;
+    endcase
     return row;
   endfunction
 

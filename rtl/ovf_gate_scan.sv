@@ -1,4 +1,4 @@
-// Window scan, residual batches and distance decisions of one GATE step.
+// Window scan, residual batches and passing pairs of one GATE step.
 module ovf_gate_scan
   import ovf_pkg::*;
   import ovf_gate_pkg::*;
@@ -9,41 +9,27 @@ module ovf_gate_scan
   input  logic                      rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   input  logic                      start_i,
-  input  logic [     SlotWidth-1:0] slot_i,
-  input  logic [    RoundWidth-1:0] round_i,
   input  logic                      first_i,
   input  f32_t [               2:0] h_i,
   input  f32_t                      lo_i,
   input  f32_t                      hi_i,
   input  logic [      DetWidth-1:0] cursor_i,
-  input  logic [              31:0] near_det_i,
-  input  f32_t                      near_dist_i,
-  input  ovf_near_list_t            list_i,
-  input  ovf_span_t                 span_i,
+  input  logic                      bounded_i,
+  input  ovf_key_t                  bound_i,
   input  f32_t                      gamma_i,
   input  logic [ DetCountWidth-1:0] stored_i,
   input  f32_t                      fences_i        [FencesPerClient],
   output logic                      done_o,
   output logic                      more_o,
-  output logic                      hit_o,
   output logic [      DetWidth-1:0] cursor_o,
-  output logic [              31:0] near_det_o,
-  output f32_t                      near_dist_o,
-  output ovf_near_list_t            list_o,
-  output ovf_span_t                 span_o,
   output logic                      rd_en_o,
   output logic [      DetWidth-1:0] rd_addr_o,
-  output logic [      DetWidth-1:0] ret_addr_o,
   // The list index is not needed to gate
   /* verilator lint_off UNUSEDSIGNAL */
   input  ovf_det_t                  det_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  ovf_best_t                 best_i,
-  input  logic                      det_matched_i,
-  input  logic                      det_fresh_i,
-  output logic                      wr_en_o,
-  output logic [      DetWidth-1:0] wr_addr_o,
-  output ovf_best_t                 wr_data_o,
+  output logic                      pass_valid_o,
+  output ovf_key_t                  pass_key_o,
   output logic                      res_req_valid_o,
   output ovf_residual_req_t         res_req_o,
   output logic                      batch_valid_o,
@@ -62,20 +48,13 @@ module ovf_gate_scan
   localparam int unsigned FillWidth     = $clog2(NumLanes + 1);
   localparam int unsigned TimerWidth    = $clog2(ResidualLatency + 1);
   localparam int unsigned FenceIndexWidth = $clog2(FencesPerClient);
-  localparam logic [31:0] NoNear = NoDetection;
 
   typedef struct packed {
     logic [DetWidth-1:0] addr;
     f32_t [2:0]          z;
-    logic                best_valid;
-    ovf_best_t           best;
   } cand_t;
 
-  typedef struct packed {
-    logic [DetWidth-1:0] addr;
-    logic                best_valid;
-    ovf_best_t           best;
-  } lane_t;
+  typedef logic [DetWidth-1:0] lane_t;
 
   typedef enum logic [1:0] {
     ScanIdle,
@@ -86,16 +65,14 @@ module ovf_gate_scan
 
   // STEP OPERANDS
   scan_state_e               state_q;
-  logic [     SlotWidth-1:0] slot_q;
-  logic [    RoundWidth-1:0] round_q;
   logic                      first_q;
   f32_t [               2:0] h_q;
   f32_t                      lo_q;
   f32_t                      hi_q;
   f32_t                      gamma_q;
   logic [      DetWidth-1:0] cursor_in_q;
-  ovf_near_list_t            list_q;
-  ovf_span_t                 span_q;
+  logic                      bounded_q;
+  ovf_key_t                  bound_q;
 
   // FENCE SEARCH
   logic [FencesPerClient-1:0] fence_below;
@@ -150,38 +127,25 @@ module ovf_gate_scan
   logic                      ret_live;
   logic                      ret_above;
   logic                      ret_below;
-  logic                      wr_q;
 
   assign window_bad = f32_is_nan(lo_q) || f32_is_nan(hi_q);
   assign ret_live   = inflight_q && !stop_q;
   assign ret_above  = !f32_le(det_i.range, hi_q);
   assign ret_below  = f32_lt(det_i.range, lo_q);
 
-  assign issue = (state_q == ScanRun) && !stop_q && (issue_addr_q < stored_i) && !wr_q
+  assign issue = (state_q == ScanRun) && !stop_q && (issue_addr_q < stored_i)
                && (32'(cand_level) + 32'(inflight_q) + 32'd1 <= CandDepth);
 
-  assign rd_en_o    = issue;
-  assign rd_addr_o  = DetWidth'(issue_addr_q);
-  assign ret_addr_o = ret_addr_q;
+  assign rd_en_o   = issue;
+  assign rd_addr_o = DetWidth'(issue_addr_q);
 
-  always_comb begin
-    cand_push = 1'b0;
-    cand_in   = '{
-      addr:       ret_addr_q,
-      z:          {det_i.doppler, det_i.azimuth, det_i.range},
-      best_valid: det_fresh_i && (best_i.round == round_q),
-      best:       best_i
-    };
-    if (ret_live && !ret_above && !ret_below && (examined_q < ExaminedWidth'(MaxExamined))) begin
-      cand_push = !det_matched_i;
-    end
-  end
+  assign cand_in   = '{addr: ret_addr_q, z: {det_i.doppler, det_i.azimuth, det_i.range}};
+  assign cand_push = ret_live && !ret_above && !ret_below
+                   && (examined_q < ExaminedWidth'(MaxExamined));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ScanIdle;
-      slot_q       <= '0;
-      round_q      <= '0;
       first_q      <= 1'b0;
       h_q          <= '0;
       lo_q         <= '0;
@@ -195,7 +159,8 @@ module ovf_gate_scan
       more_q       <= 1'b0;
       cursor_q     <= '0;
       examined_q   <= '0;
-      span_q       <= '0;
+      bounded_q    <= 1'b0;
+      bound_q      <= '0;
     end else begin
       inflight_q <= issue;
       if (issue) begin
@@ -207,8 +172,6 @@ module ovf_gate_scan
         ScanIdle: begin
           if (start_i) begin
             state_q     <= ScanFence;
-            slot_q      <= slot_i;
-            round_q     <= round_i;
             first_q     <= first_i;
             h_q         <= h_i;
             lo_q        <= lo_i;
@@ -218,7 +181,8 @@ module ovf_gate_scan
             stop_q      <= 1'b0;
             more_q      <= 1'b0;
             examined_q  <= '0;
-            span_q      <= first_i ? '0 : span_i;
+            bounded_q   <= bounded_i;
+            bound_q     <= bound_i;
           end
         end
 
@@ -244,11 +208,6 @@ module ovf_gate_scan
             end else begin
               examined_q <= examined_q + 1'b1;
               cursor_q   <= ret_addr_q + 1'b1;
-              span_q.last <= BlockWidth'(ret_addr_q >> $clog2(FenceStride));
-              if (!span_q.valid) begin
-                span_q.valid <= 1'b1;
-                span_q.first <= BlockWidth'(ret_addr_q >> $clog2(FenceStride));
-              end
             end
           end else if (!inflight_q && !issue && issue_addr_q >= stored_i) begin
             stop_q <= 1'b1;
@@ -344,11 +303,7 @@ module ovf_gate_scan
         timer_q <= timer_q - 1'b1;
       end
       if (cand_pop) begin
-        lane_q[fill_q[LaneWidth-1:0]] <= '{
-          addr:       cand_head.addr,
-          best_valid: cand_head.best_valid,
-          best:       cand_head.best
-        };
+        lane_q[fill_q[LaneWidth-1:0]] <= cand_head.addr;
         fill_q  <= fill_q + 1'b1;
         timer_q <= TimerWidth'(ResidualLatency);
       end
@@ -375,52 +330,22 @@ module ovf_gate_scan
     end
   end
 
-  // Sorted insert into the near list. Candidates arrive in buffer order, so
-  // a tie in distance keeps the earlier entry ahead.
-  function automatic ovf_near_list_t list_insert(ovf_near_list_t list, ovf_near_t key);
-    ovf_near_list_t            result;
-    logic [ListCountWidth-1:0] position;
-    result   = list;
-    position = '0;
-    for (int e = 0; e < ListSize; e++) begin
-      if (ListCountWidth'(e) < list.count && !near_lt(key, list.entry[e])) begin
-        position = ListCountWidth'(e + 1);
-      end
-    end
-    if (list.count == ListCountWidth'(ListSize)) begin
-      result.more = 1'b1;
-    end else begin
-      result.count = list.count + 1'b1;
-    end
-    for (int e = 0; e < ListSize; e++) begin
-      if (ListCountWidth'(e) == position) begin
-        result.entry[e] = key;
-      end else if (ListCountWidth'(e) > position) begin
-        result.entry[e] = list.entry[e-1];
-      end
-    end
-    return result;
-  endfunction
-
   // DISTANCES
   logic [NumLanes-1:0] arrive_pass;
 
+  // A rescan keeps only keys above the last key of the truncated list
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pass
+    ovf_key_t key;
+
+    assign key = '{distance: dist_i[lane], addr: queue_lane_q[queue_arrive_q][lane]};
     assign arrive_pass[lane] = queue_mask_q[queue_arrive_q][lane] && !f32_is_nan(dist_i[lane])
-                             && f32_le(dist_i[lane], gamma_q);
+                             && f32_le(dist_i[lane], gamma_q)
+                             && !(bounded_q && !key_lt(bound_q, key));
   end
 
   logic [NumLanes-1:0]  pending;
   logic                 pending_valid;
   logic [LaneWidth-1:0] pick_lane;
-  lane_t                pick;
-  f32_t                 pick_dist;
-  logic                 improves;
-  logic                 nearer;
-  logic [31:0]          near_det_q;
-  f32_t                 near_dist_q;
-  logic [DetWidth-1:0]  wr_addr_q;
-  ovf_best_t            wr_data_q;
   logic                 processing;
 
   assign processing = (queue_count_q != '0) && queue_arrived_q[queue_read_q];
@@ -435,11 +360,6 @@ module ovf_gate_scan
     .index_o (pick_lane)
   );
 
-  assign pick      = queue_lane_q[queue_read_q][pick_lane];
-  assign pick_dist = queue_dist_q[queue_read_q][pick_lane];
-  assign improves  = !pick.best_valid || f32_lt(pick_dist, pick.best.distance)
-                   || (!f32_lt(pick.best.distance, pick_dist) && slot_q < pick.best.slot);
-  assign nearer    = (near_det_q == NoNear) || f32_lt(pick_dist, near_dist_q);
   assign queue_pop = processing && (pending == '0 || (pending & ~(NumLanes'(1) << pick_lane)) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -453,15 +373,7 @@ module ovf_gate_scan
       queue_arrive_q  <= '0;
       queue_read_q    <= '0;
       queue_count_q   <= '0;
-      near_det_q      <= NoNear;
-      near_dist_q     <= F32PosInf;
-      list_q          <= '0;
-      wr_q            <= 1'b0;
-      wr_addr_q       <= '0;
-      wr_data_q       <= '0;
     end else begin
-      wr_q <= 1'b0;
-
       if (batch_valid_q && batch_ack_i) begin
         queue_lane_q[queue_write_q]    <= lane_q;
         queue_mask_q[queue_write_q]    <= batch_mask_o;
@@ -478,16 +390,6 @@ module ovf_gate_scan
 
       if (pending_valid) begin
         queue_pass_q[queue_read_q][pick_lane] <= 1'b0;
-        if (improves) begin
-          wr_q      <= 1'b1;
-          wr_addr_q <= pick.addr;
-          wr_data_q <= '{distance: pick_dist, slot: slot_q, round: round_q};
-        end
-        if (nearer) begin
-          near_det_q  <= 32'(pick.addr);
-          near_dist_q <= pick_dist;
-        end
-        list_q <= list_insert(list_q, '{distance: pick_dist, addr: pick.addr});
       end
 
       if (queue_pop) begin
@@ -500,30 +402,22 @@ module ovf_gate_scan
         2'b01:   queue_count_q <= queue_count_q - 1'b1;
         default: ;
       endcase
-
-      if (start_i) begin
-        near_det_q  <= first_i ? NoNear : near_det_i;
-        near_dist_q <= first_i ? F32PosInf : near_dist_i;
-        list_q      <= first_i ? near_list_empty() : list_i;
-      end
     end
   end
 
-  assign wr_en_o   = wr_q;
-  assign wr_addr_o = wr_addr_q;
-  assign wr_data_o = wr_data_q;
+  // PASSING PAIRS
+  assign pass_valid_o = pending_valid;
+  assign pass_key_o   = '{
+    distance: queue_dist_q[queue_read_q][pick_lane],
+    addr:     queue_lane_q[queue_read_q][pick_lane]
+  };
 
   // STEP END
   assign done_o = scan_finished && cand_empty && (fill_q == '0) && !batch_valid_q
-                && (queue_count_q == '0) && !wr_q;
+                && (queue_count_q == '0);
 
-  assign more_o      = more_q;
-  assign hit_o       = near_det_q != NoNear;
-  assign cursor_o    = cursor_q;
-  assign near_det_o  = near_det_q;
-  assign near_dist_o = near_dist_q;
-  assign list_o      = list_q;
-  assign span_o      = span_q;
+  assign more_o   = more_q;
+  assign cursor_o = cursor_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -537,9 +431,9 @@ module ovf_gate_scan
   a_dist_expected: assert property (dist_valid_i |-> queue_count_q != '0 && !queue_arrived_q[queue_arrive_q]);
   a_no_res_while_batch: assert property (batch_valid_o |-> !res_req_valid_o);
   a_examined_bound: assert property (examined_q <= ExaminedWidth'(MaxExamined));
-  a_write_passes: assert property (wr_q |-> f32_le(wr_data_q.distance, gamma_q));
-  a_list_count: assert property (32'(list_q.count) <= ListSize);
-  a_list_full: assert property (list_q.more |-> 32'(list_q.count) == ListSize);
+  a_pass_in_gate: assert property (pass_valid_o |-> f32_le(pass_key_o.distance, gamma_q));
+  a_pass_above_bound: assert property (pass_valid_o && bounded_q |-> key_lt(bound_q, pass_key_o));
+  a_pass_stored: assert property (pass_valid_o |-> 32'(pass_key_o.addr) < 32'(stored_i));
 `endif
 
 endmodule

@@ -208,9 +208,11 @@ module ovf_mx_engine
     step_rsp_o.cycles     = cycles_q;
     step_rsp_o.npd        = npd_q;
     step_rsp_o.below_rmin = below_q;
-    step_rsp_o.gate_more  = gate_rsp_q.more;
-    step_rsp_o.gate_hit   = gate_rsp_q.hit;
-    step_rsp_o.matched    = gate_rsp_q.matched;
+    step_rsp_o.gate_more   = gate_rsp_q.more;
+    step_rsp_o.assoc_more  = gate_rsp_q.more;
+    step_rsp_o.rescan      = gate_rsp_q.rescan;
+    step_rsp_o.rescan_slot = gate_rsp_q.slot;
+    step_rsp_o.proposals   = gate_rsp_q.proposals;
     step_rsp_o.deleted    = fin_deleted_q;
   end
 

@@ -35,7 +35,6 @@ package ovf_pkg;
   localparam int unsigned SlotWidth     = 9;
   localparam int unsigned DetWidth      = 10;   // buffer address or list index
   localparam int unsigned DetCountWidth = 11;   // 0 to 1024
-  localparam int unsigned RoundWidth    = 10;   // association round tag
   localparam int unsigned LaneWidth     = 3;
   localparam int unsigned AddrWidth     = 64;   // internal byte addresses
   localparam int unsigned StepCycleWidth = 16;
@@ -323,15 +322,11 @@ package ovf_pkg;
     RecWinHi     = 6'd49,  // r_hat + w
     RecFlags     = 6'd50,  // bit 0 not positive definite, bit 1 below r_min
     RecCursor    = 6'd51,  // next buffer address of the window scan
-    RecNearDet   = 6'd52,  // nearest passing detection (buffer address)
-    RecNearDist  = 6'd53,
-    RecListNear  = 6'd54,  // near list distances 0 and 1 at 54 and 55
+    RecBoundDist = 6'd52,  // last key of a truncated list, kept for its rescan
+    RecListState = 6'd53,  // key address, list length and flags between GATE steps
     RecM21       = 6'd56,  // off-diagonal terms of the inverse factor, read by GATE
     RecM31       = 6'd57,
-    RecM32       = 6'd58,
-    RecListAddr  = 6'd59,  // near list addresses 0 to 2 and overflow flag
-    RecListFar   = 6'd60,  // near list distances 2 to 4 at 60 to 62
-    RecListTail  = 6'd63   // near list addresses 3 and 4 and window blocks
+    RecM32       = 6'd58
   } ovf_rec_word_e;
 
   typedef enum logic [1:0] {
@@ -355,7 +350,7 @@ package ovf_pkg;
     StepSetup   = 3'd0,
     StepPredict = 3'd1,
     StepGate    = 3'd2,
-    StepPick    = 3'd3,
+    StepAssoc   = 3'd3,
     StepUpdate  = 3'd4,
     StepBirth   = 3'd5
   } ovf_step_e;
@@ -365,8 +360,8 @@ package ovf_pkg;
     logic [ClientWidth-1:0] client;
     logic [SlotWidth-1:0]   slot;     // the track, or the free slot of a birth
     logic [DetWidth-1:0]    det;      // BIRTH: buffer address of the detection
-    logic [RoundWidth-1:0]  round;    // GATE, PICK
-    logic                   first;    // GATE: first step of this track in the round
+    logic                   first;    // GATE: first step of a window scan
+    logic                   rescan;   // GATE: scan above the last key of a truncated list
     logic                   matched;  // UPDATE: the track holds a pair
     logic                   npd;      // UPDATE: flagged by its PREDICT
     logic                   below_rmin;
@@ -377,19 +372,22 @@ package ovf_pkg;
     logic                      npd;         // PREDICT: innovation covariance not positive definite
     logic                      below_rmin;  // PREDICT: predicted range below r_min
     logic                      gate_more;   // GATE: window continues in another step
-    logic                      gate_hit;    // GATE: a passing pair was seen this round
-    logic                      matched;     // PICK: the track took its nearest detection
+    logic                      assoc_more;  // ASSOC: free tracks are left
+    logic                      rescan;      // ASSOC: a truncated list ran out
+    logic [SlotWidth-1:0]      rescan_slot;
+    logic [6:0]                proposals;   // ASSOC: proposals made in the step
     logic                      deleted;     // UPDATE: the track was deleted
   } ovf_step_rsp_t;
 
-  // Gate unit to engine at the end of its share of a GATE, PICK, UPDATE or
+  // Gate unit to engine at the end of its share of a GATE, ASSOC, UPDATE or
   // BIRTH step
   typedef struct packed {
-    logic        more;        // GATE
-    logic        hit;         // GATE
-    logic        matched;     // PICK
-    logic [31:0] det_index;   // UPDATE: list index of the match, BIRTH: of the detection
-    f32_t        distance;    // UPDATE: squared distance of the match
+    logic                 more;        // GATE: window continues, ASSOC: free tracks left
+    logic                 rescan;      // ASSOC
+    logic [SlotWidth-1:0] slot;        // ASSOC: track whose list ran out
+    logic [6:0]           proposals;   // ASSOC
+    logic [31:0]          det_index;   // UPDATE: list index of the match, BIRTH: of the detection
+    f32_t                 distance;    // UPDATE: squared distance of the match
   } ovf_gate_rsp_t;
 
   // Detection as held in the buffer

@@ -131,7 +131,7 @@ module ovf_top
   logic [Tracks-1:0]          slot_npd;
   logic [Tracks-1:0]          slot_below_rmin;
   logic [Clients-1:0]         assoc_start;
-  logic [DetWidth-1:0]        birth_cursor [Clients];
+  logic [DetCountWidth-1:0]   det_taken [Clients];
   logic [Clients-1:0]         birth_next_valid;
   logic [DetWidth-1:0]        birth_next [Clients];
   logic [Clients-1:0]         free_valid;
@@ -293,9 +293,9 @@ module ovf_top
       .slot_npd_i         (slot_npd),
       .slot_below_rmin_i  (slot_below_rmin),
       .assoc_start_o      (assoc_start[c]),
-      .birth_cursor_o     (birth_cursor[c]),
       .birth_next_valid_i (birth_next_valid[c]),
       .birth_next_i       (birth_next[c]),
+      .det_taken_i        (det_taken[c]),
       .free_valid_i       (free_valid[c]),
       .free_slot_i        (free_slot[c]),
       .out_start_o        (out_start[c]),
@@ -520,13 +520,14 @@ module ovf_top
     .gate_done_o        (gate_done),
     .gate_rsp_o         (gate_rsp),
     .birth_det_o        (birth_det),
+    .slot_valid_i       (slot_valid),
     .slot_live_o        (slot_live),
     .slot_matched_o     (slot_matched),
     .slot_npd_o         (slot_npd),
     .slot_below_rmin_o  (slot_below_rmin),
-    .birth_cursor_i     (birth_cursor),
     .birth_next_valid_o (birth_next_valid),
-    .birth_next_o       (birth_next)
+    .birth_next_o       (birth_next),
+    .det_taken_o        (det_taken)
   );
 
   // TRACK MANAGER

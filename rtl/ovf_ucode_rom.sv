@@ -25,7 +25,7 @@ module ovf_ucode_rom
       StepSetup: entry_o = PcWidth'(0);
       StepPredict: entry_o = PcWidth'(53);
       StepGate: entry_o = PcWidth'(267);
-      StepPick: entry_o = PcWidth'(337);
+      StepAssoc: entry_o = PcWidth'(337);
       StepUpdate: entry_o = PcWidth'(338);
       StepBirth: entry_o = PcWidth'(490);
       default: entry_o = '0;

@@ -33,7 +33,7 @@ COND = {"miss": 0, "jmp": 1, "wlast": 2, "gend": 3}
 SEL = {"bus": 2, "y0": 3, "y1": 3, "y2": 3, "one": 4, "zero": 5, "nzero": 6}
 LATCH = {"y0": 0, "y1": 1, "y2": 2}
 FUNCS = {"MODEL": 0, "RSQRT": 1, "RECIP": 2, "SQRT": 3, "SINCOS": 4}
-KINDS = ["SETUP", "PREDICT", "GATE", "PICK", "UPDATE", "BIRTH"]
+KINDS = ["SETUP", "PREDICT", "GATE", "ASSOC", "UPDATE", "BIRTH"]
 BUS = {"lane": 1, "const": 2, "ctx": 3, "meas": 4, "birth": 5, "imm": 6, "buf": 7}
 
 
@@ -282,7 +282,7 @@ def render(words, labels, imms):
         "    unique case (kind_i)",
     ]
     enum = {"SETUP": "StepSetup", "PREDICT": "StepPredict", "GATE": "StepGate",
-            "PICK": "StepPick", "UPDATE": "StepUpdate", "BIRTH": "StepBirth"}
+            "ASSOC": "StepAssoc", "UPDATE": "StepUpdate", "BIRTH": "StepBirth"}
     for kind in KINDS:
         out.append(f"      {enum[kind]}: entry_o = PcWidth'({labels[kind]});")
     out += ["      default: entry_o = '0;", "    endcase", "  end", "",

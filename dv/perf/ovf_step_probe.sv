@@ -23,7 +23,7 @@ module ovf_step_probe
   always_ff @(posedge clk_i) begin
     if (rst_ni && step_done_o && log_file != 0) begin
       $fdisplay(log_file, "STEP %0s %0d %0d %0d %0d %0d", step_o.kind.name(), step_o.client,
-                step_rsp_o.cycles, step_o.matched, step_rsp_o.gate_more, step_rsp_o.matched);
+                step_rsp_o.cycles, step_o.matched, step_rsp_o.gate_more, step_rsp_o.proposals);
     end
   end
 

@@ -7,6 +7,7 @@ import sys
 
 def main(paths):
     cycles = collections.defaultdict(list)
+    proposals = 0
     for path in paths:
         with open(path) as log:
             for line in log:
@@ -15,8 +16,10 @@ def main(paths):
                     continue
                 if len(fields) != 7:
                     sys.exit(f"unparsed step line in {path}: {line.strip()}")
-                kind, _client, count, matched, more, _picked = fields[1:]
+                kind, _client, count, matched, more, made = fields[1:]
                 count = int(count)
+                if kind == "StepAssoc":
+                    proposals += int(made)
                 if kind == "StepGate":
                     # a step that stopped at the candidate limit handled a full 32
                     key = "StepGate" if more == "1" else "StepGateShort"
@@ -32,7 +35,7 @@ def main(paths):
         ("StepPredict", "PREDICT", 240),
         ("StepGate", "GATE, 32 candidates", 90),
         ("StepGateShort", "GATE, fewer candidates", 90),
-        ("StepPick", "PICK", 10),
+        ("StepAssoc", "ASSOC, whole step", 200),
         ("StepUpdate", "UPDATE, hit", 240),
         ("StepUpdateMiss", "UPDATE, miss", 40),
         ("StepBirth", "BIRTH", 50),
@@ -47,6 +50,11 @@ def main(paths):
         mean = sum(values) / len(values)
         verdict = "within" if worst <= budget else "OVER"
         print(f"{name:24s} {len(values):7d} {worst:6d} {mean:8.1f} {budget:7d}  {verdict}")
+    assoc = cycles.get("StepAssoc", [])
+    if proposals:
+        rate = sum(assoc) / proposals
+        verdict = "within" if rate <= 3 else "OVER"
+        print(f"{'ASSOC, per proposal':24s} {proposals:7d} {'-':>6s} {rate:8.2f} {3:7d}  {verdict}")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,546 @@
+// Deferred-acceptance matching of ASSOC steps over the candidate lists.
+module ovf_gate_match
+  import ovf_pkg::*;
+  import ovf_gate_pkg::*;
+#(
+  parameter ovf_cfg_t Cfg = OvfDefaultCfg
+) (
+  input  logic                                clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic [             Cfg.Clients-1:0] client_clear_i,
+  input  logic [             Cfg.Clients-1:0] pass_start_i,
+  input  logic [           DetCountWidth-1:0] det_stored_i   [Cfg.Clients],
+  input  logic [              Cfg.Tracks-1:0] slot_valid_i,
+
+  // Steps
+  input  logic                                start_i,
+  input  logic [             ClientWidth-1:0] client_i,
+  input  logic [               SlotWidth-1:0] first_i,
+  input  logic [               SlotWidth-1:0] last_i,
+  output logic                                done_o,
+  output logic                                more_o,
+  output logic                                rescan_o,
+  output logic [               SlotWidth-1:0] rescan_slot_o,
+  output logic [$clog2(MaxProposals + 1)-1:0] proposals_o,
+
+  // Slot events of the other steps
+  input  logic                                slot_reset_i,
+  input  logic [               SlotWidth-1:0] slot_reset_slot_i,
+  input  logic                                list_ready_i,
+  input  logic [               SlotWidth-1:0] list_slot_i,
+  input  logic                                list_filled_i,
+
+  // List store, read data two cycles after the request
+  output logic                                list_req_o,
+  output logic [               SlotWidth-1:0] list_slot_o,
+  output logic [           ListWordWidth-1:0] list_word_o,
+  input  ovf_list_word_t                      list_data_i,
+
+  // Held list position of each slot
+  output logic                                pos_wr_o,
+  output logic [               SlotWidth-1:0] pos_slot_o,
+  output logic [            ListPosWidth-1:0] pos_o,
+
+  output logic [              Cfg.Tracks-1:0] holds_o,
+
+  // Births
+  input  logic                                birth_i,
+  input  logic [             ClientWidth-1:0] birth_client_i,
+  input  logic [                DetWidth-1:0] birth_det_i,
+  output logic [             Cfg.Clients-1:0] birth_next_valid_o,
+  output logic [                DetWidth-1:0] birth_next_o   [Cfg.Clients],
+  output logic [           DetCountWidth-1:0] taken_o        [Cfg.Clients]
+);
+
+  localparam int unsigned Clients     = Cfg.Clients;
+  localparam int unsigned Tracks      = Cfg.Tracks;
+  localparam int unsigned Detections  = Cfg.Detections;
+  localparam int unsigned DetAddrBits = $clog2(Detections);
+  localparam int unsigned ClientBits  = (Clients > 1) ? $clog2(Clients) : 1;
+  localparam int unsigned SlotBits    = $clog2(Tracks);
+  localparam int unsigned HolderWidth = $bits(ovf_holder_t);
+  localparam int unsigned CountWidth  = $clog2(MaxProposals + 1);
+
+  typedef enum logic [2:0] {
+    MatchIdle,
+    MatchStart,
+    MatchListWait,
+    MatchPropose,
+    MatchHoldWait,
+    MatchDecide,
+    MatchEnd
+  } match_state_e;
+
+  // Only the index bits in use are read
+  if (ClientBits < ClientWidth) begin : g_upper_client
+    logic [2*(ClientWidth-ClientBits)-1:0] unused_client;
+
+    assign unused_client = {client_i[ClientWidth-1:ClientBits],
+                            birth_client_i[ClientWidth-1:ClientBits]};
+  end
+
+  if (SlotBits < SlotWidth) begin : g_upper_slot
+    logic [3*(SlotWidth-SlotBits)-1:0] unused_slot;
+
+    assign unused_slot = {first_i[SlotWidth-1:SlotBits], slot_reset_slot_i[SlotWidth-1:SlotBits],
+                          list_slot_i[SlotWidth-1:SlotBits]};
+  end
+
+  if (DetAddrBits < DetWidth) begin : g_upper_det
+    logic [DetWidth-DetAddrBits-1:0] unused_det;
+
+    assign unused_det = birth_det_i[DetWidth-1:DetAddrBits];
+  end
+
+  // STEP REGISTERS
+  match_state_e            state_q;
+  logic [ClientBits-1:0]   client_q;
+  logic [SlotWidth-1:0]    last_q;
+  logic [Tracks-1:0]       lower_q;       // slots at or above the partition start
+  logic [SlotWidth-1:0]    slot_q;        // proposer
+  logic [ListPosWidth-1:0] pos_q;         // its entry on offer
+  ovf_list_word_t          word_q;        // list word holding that entry
+  ovf_entry_t              offer_q;
+  logic                    held_q;        // the offered detection has a holder
+  ovf_holder_t             holder_q;
+  logic [CountWidth-1:0]   count_q;
+  logic                    more_q;
+  logic                    rescan_q;
+  logic [SlotWidth-1:0]    rescan_slot_q;
+
+  // Resume point of each client's proposal chain across steps
+  logic [Clients-1:0]      resume_valid_q;
+  logic [SlotWidth-1:0]    resume_slot_q [Clients];
+  logic [ListPosWidth-1:0] resume_pos_q  [Clients];
+
+  // SLOT BITS
+  logic [Tracks-1:0] free_q;     // a fresh list waits to propose
+  logic [Tracks-1:0] holds_q;
+
+  // LOWEST FREE SLOT
+  logic                free_found;
+  logic [SlotBits-1:0] free_index;
+  logic                free_ok;
+  logic [SlotWidth-1:0] free_slot;
+
+  ovf_prio_enc #(
+    .Width (Tracks)
+  ) u_free_enc (
+    .bits_i  (free_q & slot_valid_i),
+    .mask_i  (lower_q),
+    .valid_o (free_found),
+    .index_o (free_index)
+  );
+
+  // Partitions do not overlap, so a slot past the client's last belongs to
+  // another client.
+  assign free_slot = SlotWidth'(free_index);
+  assign free_ok   = free_found && (free_slot <= last_q);
+
+  // HELD BITS
+  logic [Detections-1:0] held_bits_q [Clients];
+  logic [DetAddrBits-1:0] offer_addr;
+  logic                   offer_held;
+
+  // HOLDER STORES
+  logic                   hold_rd;
+  logic                   hold_wr;
+  logic [DetAddrBits-1:0] hold_addr;
+  ovf_holder_t            hold_wdata;
+  logic [HolderWidth-1:0] hold_rdata [Clients];
+
+  // DECISION
+  ovf_entry_t      first_offer;
+  ovf_entry_t      next_offer;
+  logic            wins;
+  logic            displaces;
+  logic            same_word;
+  logic            step_full;
+  logic [ListPosWidth-1:0] next_pos;
+  logic [ListPosWidth-1:0] holder_next_pos;
+
+  // The first offer of a word is read as the word arrives
+  assign first_offer = list_data_i[pos_q[WordPosWidth-1:0]];
+  assign next_pos   = pos_q + 1'b1;
+  assign next_offer = word_q[next_pos[WordPosWidth-1:0]];
+  assign same_word  = next_pos[WordPosWidth-1:0] != '0;
+  assign step_full  = count_q + 1'b1 == CountWidth'(MaxProposals);
+  assign holder_next_pos = holder_q.pos + 1'b1;
+
+  assign wins      = !held_q || holder_lt(offer_q.key.distance, slot_q,
+                                          holder_q.distance, holder_q.slot);
+  assign displaces = held_q && wins;
+
+  // The next offer is read here for a refused proposer whose next entry
+  // sits in the same word, so a refusal costs two cycles.
+  logic decide_same;
+  logic decide_displaced;
+  logic decide_find;
+  logic decide_rescan;
+  logic [SlotWidth-1:0] decide_rescan_slot;
+
+  always_comb begin
+    decide_same        = 1'b0;
+    decide_displaced   = 1'b0;
+    decide_find        = 1'b0;
+    decide_rescan      = 1'b0;
+    decide_rescan_slot = slot_q;
+    if (!wins) begin
+      if (!offer_q.last) begin
+        decide_same = 1'b1;
+      end else if (offer_q.truncated) begin
+        decide_rescan = 1'b1;
+      end else begin
+        decide_find = 1'b1;
+      end
+    end else if (displaces) begin
+      if (!holder_q.last) begin
+        decide_displaced = 1'b1;
+      end else if (holder_q.truncated) begin
+        decide_rescan      = 1'b1;
+        decide_rescan_slot = holder_q.slot;
+      end else begin
+        decide_find = 1'b1;
+      end
+    end else begin
+      decide_find = 1'b1;
+    end
+  end
+
+  logic decide;
+  logic go_same;
+  logic go_find;
+
+  assign decide  = state_q == MatchDecide;
+  assign go_same = decide && decide_same && !step_full;
+  assign go_find = (decide && decide_find && !step_full)
+                || (state_q == MatchStart && !resume_valid_q[client_q]);
+
+  // List reads: the next word of the proposer, a displaced holder's word or
+  // the first word of the lowest free slot
+  always_comb begin
+    list_req_o  = 1'b0;
+    list_slot_o = slot_q;
+    list_word_o = ListWordWidth'(next_pos >> WordPosWidth);
+    if (state_q == MatchStart && resume_valid_q[client_q]) begin
+      list_req_o  = 1'b1;
+      list_slot_o = resume_slot_q[client_q];
+      list_word_o = ListWordWidth'(resume_pos_q[client_q] >> WordPosWidth);
+    end else if (go_find) begin
+      list_req_o  = free_ok;
+      list_slot_o = free_slot;
+      list_word_o = '0;
+    end else if (go_same && !same_word) begin
+      list_req_o  = 1'b1;
+    end else if (decide && decide_displaced && !step_full) begin
+      list_req_o  = 1'b1;
+      list_slot_o = holder_q.slot;
+      list_word_o = ListWordWidth'(holder_next_pos >> WordPosWidth);
+    end
+  end
+
+  // Holder reads of the offered detection
+  always_comb begin
+    hold_rd   = 1'b0;
+    hold_addr = first_offer.key.addr[DetAddrBits-1:0];
+    if (state_q == MatchPropose) begin
+      hold_rd = 1'b1;
+    end else if (go_same && same_word) begin
+      hold_rd   = 1'b1;
+      hold_addr = next_offer.key.addr[DetAddrBits-1:0];
+    end
+    if (decide && wins) begin
+      hold_addr = offer_q.key.addr[DetAddrBits-1:0];
+    end
+  end
+
+  assign hold_wr    = decide && wins;
+  assign hold_wdata = '{
+    slot:      slot_q,
+    distance:  offer_q.key.distance,
+    pos:       pos_q,
+    last:      offer_q.last,
+    truncated: offer_q.truncated
+  };
+
+  assign offer_addr = hold_addr;
+  assign offer_held = held_bits_q[client_q][offer_addr];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_holder
+    ovf_sram_1p #(
+      .Depth (Detections),
+      .Width (HolderWidth)
+    ) u_holder (
+      .clk_i   (clk_i),
+      .req_i   ((hold_rd || hold_wr) && client_q == ClientBits'(c)),
+      .we_i    (hold_wr),
+      .addr_i  (hold_addr),
+      .wdata_i (hold_wdata),
+      .wmask_i ('1),
+      .rdata_o (hold_rdata[c])
+    );
+  end
+
+  // STEP SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= MatchIdle;
+      client_q      <= '0;
+      last_q        <= '0;
+      lower_q       <= '0;
+      slot_q        <= '0;
+      pos_q         <= '0;
+      word_q        <= '0;
+      offer_q       <= '0;
+      held_q        <= 1'b0;
+      holder_q      <= '0;
+      count_q       <= '0;
+      more_q        <= 1'b0;
+      rescan_q      <= 1'b0;
+      rescan_slot_q <= '0;
+    end else begin
+      // Holder data of a read two cycles back
+      if (state_q == MatchHoldWait) begin
+        holder_q <= ovf_holder_t'(hold_rdata[client_q]);
+      end
+      if (state_q == MatchPropose || (go_same && same_word)) begin
+        held_q  <= offer_held;
+        offer_q <= (state_q == MatchPropose) ? first_offer : next_offer;
+      end
+
+      unique case (state_q)
+        MatchIdle: begin
+          if (start_i) begin
+            client_q <= client_i[ClientBits-1:0];
+            last_q   <= last_i;
+            lower_q  <= {Tracks{1'b1}} << first_i[SlotBits-1:0];
+            count_q  <= '0;
+            more_q   <= 1'b0;
+            rescan_q <= 1'b0;
+            state_q  <= MatchStart;
+          end
+        end
+
+        MatchStart: begin
+          if (resume_valid_q[client_q]) begin
+            slot_q  <= resume_slot_q[client_q];
+            pos_q   <= resume_pos_q[client_q];
+            state_q <= MatchListWait;
+          end else if (free_ok) begin
+            slot_q  <= free_slot;
+            pos_q   <= '0;
+            state_q <= MatchListWait;
+          end else begin
+            state_q <= MatchEnd;
+          end
+        end
+
+        MatchListWait: begin
+          state_q <= MatchPropose;
+        end
+
+        MatchPropose: begin
+          word_q  <= list_data_i;
+          state_q <= MatchHoldWait;
+        end
+
+        MatchHoldWait: begin
+          state_q <= MatchDecide;
+        end
+
+        MatchDecide: begin
+          count_q <= count_q + 1'b1;
+          if (decide_rescan) begin
+            rescan_q      <= 1'b1;
+            rescan_slot_q <= decide_rescan_slot;
+            more_q        <= 1'b1;
+            state_q       <= MatchEnd;
+          end else if (step_full) begin
+            more_q  <= 1'b1;
+            state_q <= MatchEnd;
+          end else if (decide_same) begin
+            pos_q   <= next_pos;
+            state_q <= same_word ? MatchHoldWait : MatchListWait;
+          end else if (decide_displaced) begin
+            slot_q  <= holder_q.slot;
+            pos_q   <= holder_next_pos;
+            state_q <= MatchListWait;
+          end else if (free_ok) begin
+            slot_q  <= free_slot;
+            pos_q   <= '0;
+            state_q <= MatchListWait;
+          end else begin
+            state_q <= MatchEnd;
+          end
+        end
+
+        default: begin
+          state_q <= MatchIdle;
+        end
+      endcase
+    end
+  end
+
+  assign done_o        = state_q == MatchEnd;
+  assign more_o        = more_q;
+  assign rescan_o      = rescan_q;
+  assign rescan_slot_o = rescan_slot_q;
+  assign proposals_o   = count_q;
+
+  // RESUME POINTS
+  logic [SlotWidth-1:0]    save_slot;
+  logic [ListPosWidth-1:0] save_pos;
+  logic                    save_valid;
+
+  always_comb begin
+    save_valid = 1'b0;
+    save_slot  = slot_q;
+    save_pos   = next_pos;
+    if (decide && step_full && !decide_rescan) begin
+      save_valid = decide_same || decide_displaced;
+      if (decide_displaced) begin
+        save_slot = holder_q.slot;
+        save_pos  = holder_next_pos;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Clients; c++) begin : g_resume
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        resume_valid_q[c] <= 1'b0;
+        resume_slot_q[c]  <= '0;
+        resume_pos_q[c]   <= '0;
+      end else if (pass_start_i[c] || client_clear_i[c]) begin
+        resume_valid_q[c] <= 1'b0;
+      end else if (client_q == ClientBits'(c)) begin
+        if (state_q == MatchStart) begin
+          resume_valid_q[c] <= 1'b0;
+        end
+        if (decide && step_full) begin
+          resume_valid_q[c] <= save_valid;
+          resume_slot_q[c]  <= save_slot;
+          resume_pos_q[c]   <= save_pos;
+        end
+      end
+    end
+  end
+
+  // SLOT BIT UPDATES
+  logic [SlotBits-1:0] reset_index;
+  logic [SlotBits-1:0] list_index;
+  logic [SlotBits-1:0] take_index;
+  logic [SlotBits-1:0] win_index;
+  logic [SlotBits-1:0] lose_index;
+  logic                take_free;
+
+  assign reset_index = slot_reset_slot_i[SlotBits-1:0];
+  assign list_index  = list_slot_i[SlotBits-1:0];
+  assign take_index  = free_index;
+  assign win_index   = slot_q[SlotBits-1:0];
+  assign lose_index  = holder_q.slot[SlotBits-1:0];
+  assign take_free   = go_find && free_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q  <= '0;
+      holds_q <= '0;
+    end else begin
+      if (take_free) begin
+        free_q[take_index] <= 1'b0;
+      end
+      if (list_ready_i) begin
+        free_q[list_index] <= list_filled_i;
+      end
+      if (slot_reset_i) begin
+        free_q[reset_index]  <= 1'b0;
+        holds_q[reset_index] <= 1'b0;
+      end
+      if (decide && displaces) begin
+        holds_q[lose_index] <= 1'b0;
+      end
+      if (decide && wins) begin
+        holds_q[win_index] <= 1'b1;
+      end
+    end
+  end
+
+  assign holds_o    = holds_q;
+  assign pos_wr_o   = decide && wins;
+  assign pos_slot_o = slot_q;
+  assign pos_o      = pos_q;
+
+  // HELD BITS AND BIRTH CANDIDATES
+  // A born detection is marked as held too, so the birth encoder moves past
+  // it without a cursor.
+  logic [DetAddrBits-1:0] birth_addr;
+  logic [ClientBits-1:0]  birth_client;
+
+  assign birth_addr   = birth_det_i[DetAddrBits-1:0];
+  assign birth_client = birth_client_i[ClientBits-1:0];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_held
+    logic set_hold;
+    logic set_birth;
+
+    assign set_hold  = decide && wins && !held_q && client_q == ClientBits'(c);
+    assign set_birth = birth_i && birth_client == ClientBits'(c)
+                     && !held_bits_q[c][birth_addr];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_bits_q[c] <= '0;
+        taken_o[c]     <= '0;
+      end else if (pass_start_i[c] || client_clear_i[c]) begin
+        held_bits_q[c] <= '0;
+        taken_o[c]     <= '0;
+      end else begin
+        if (set_hold) begin
+          held_bits_q[c][offer_q.key.addr[DetAddrBits-1:0]] <= 1'b1;
+        end
+        if (set_birth) begin
+          held_bits_q[c][birth_addr] <= 1'b1;
+        end
+        taken_o[c] <= taken_o[c] + DetCountWidth'(set_hold) + DetCountWidth'(set_birth);
+      end
+    end
+
+    ovf_gate_birth #(
+      .Cfg (Cfg)
+    ) u_birth (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .held_i   (held_bits_q[c]),
+      .stored_i (det_stored_i[c]),
+      .valid_o  (birth_next_valid_o[c]),
+      .next_o   (birth_next_o[c])
+    );
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  a_start_idle: assert property (start_i |-> state_q == MatchIdle);
+  a_proposer_holds_none: assert property (decide |-> !holds_q[win_index]);
+  a_one_holder: assert property (decide && displaces |-> holder_q.slot != slot_q
+                                 && holds_q[lose_index]);
+  a_holder_key_falls: assert property (decide && displaces
+                                       |-> holder_lt(offer_q.key.distance, slot_q,
+                                                     holder_q.distance, holder_q.slot));
+  a_one_pointer_step: assert property (decide && decide_same && !step_full |=> pos_q == $past(pos_q) + 1'b1
+                                       && slot_q == $past(slot_q));
+  a_list_sorted: assert property (go_same && same_word |-> key_lt(offer_q.key, next_offer.key));
+  a_offer_stored: assert property (state_q == MatchDecide
+                                   |-> 32'(offer_q.key.addr) < 32'(det_stored_i[client_q]));
+  a_step_bound: assert property (32'(count_q) <= MaxProposals);
+  a_birth_unheld: assert property (birth_i |-> !held_bits_q[birth_client][birth_addr]);
+  a_free_not_holding: assert property ((free_q & holds_q) == '0);
+`endif
+
+endmodule
