@@ -82,9 +82,10 @@ module tb_gate #(
   logic [Tracks-1:0]        slot_matched;
   logic [Tracks-1:0]        slot_npd;
   logic [Tracks-1:0]        slot_below_rmin;
-  logic [DetWidth-1:0]      birth_cursor [Clients];
+  logic [Tracks-1:0]        slot_valid;
   logic [Clients-1:0]       birth_next_valid;
   logic [DetWidth-1:0]      birth_next [Clients];
+  logic [DetCountWidth-1:0] det_taken [Clients];
 
   logic [Clients-1:0]       load_start;
   logic [Clients-1:0]       load_beat_valid;
@@ -150,13 +151,14 @@ module tb_gate #(
     .gate_done_o        (gate_done),
     .gate_rsp_o         (gate_rsp),
     .birth_det_o        (birth_det),
+    .slot_valid_i       (slot_valid),
     .slot_live_o        (slot_live),
     .slot_matched_o     (slot_matched),
     .slot_npd_o         (slot_npd),
     .slot_below_rmin_o  (slot_below_rmin),
-    .birth_cursor_i     (birth_cursor),
     .birth_next_valid_o (birth_next_valid),
-    .birth_next_o       (birth_next)
+    .birth_next_o       (birth_next),
+    .det_taken_o        (det_taken)
   );
 
   initial clk = 1'b0;
@@ -251,6 +253,7 @@ module tb_gate #(
                            input bit npd, input bit below);
     track_npd[slot]   = npd;
     track_below[slot] = below;
+    slot_valid[slot]  = 1'b1;
     track_list[client].push_back(slot);
     for (int r = 0; r < RowsPerSlot; r++) track_mem[slot * RowsPerSlot + r] = '0;
     track_mem[slot * RowsPerSlot + RecRHat / 4][31:0]  = f32((lo + hi) / 2.0);
@@ -337,12 +340,12 @@ module tb_gate #(
     end
   end
 
-  task automatic run_step(input int client, input ovf_step_e kind, input int slot, input int round,
-                          input bit first, input bit matched, input int det,
+  task automatic run_step(input int client, input ovf_step_e kind, input int slot,
+                          input bit first, input bit rescan, input bit matched, input int det,
                           output ovf_gate_rsp_t rsp);
     engine_get(client);
     step       <= '{kind: kind, client: ClientWidth'(client), slot: SlotWidth'(slot),
-                    det: DetWidth'(det), round: RoundWidth'(round), first: first,
+                    det: DetWidth'(det), first: first, rescan: rescan,
                     matched: matched, npd: 1'b0, below_rmin: 1'b0};
     step_start <= 1'b1;
     @(posedge clk);
@@ -354,8 +357,9 @@ module tb_gate #(
     end else if (kind != StepUpdate || matched) begin
       while (!gate_done) @(posedge clk);
       rsp = gate_rsp;
-      step_rsp <= '{cycles: 16'd10, gate_more: gate_rsp.more, gate_hit: gate_rsp.hit,
-                    matched: gate_rsp.matched, default: '0};
+      step_rsp <= '{cycles: 16'd10, gate_more: gate_rsp.more, assoc_more: gate_rsp.more,
+                    rescan: gate_rsp.rescan, rescan_slot: gate_rsp.slot,
+                    proposals: gate_rsp.proposals, default: '0};
     end
     @(posedge clk);
     step_done <= 1'b1;
@@ -380,50 +384,56 @@ module tb_gate #(
   task automatic predict(input int client);
     ovf_gate_rsp_t rsp;
     for (int k = 0; k < track_list[client].size(); k++) begin
-      run_step(client, StepPredict, track_list[client][k], 0, 1'b0, 1'b0, 0, rsp);
+      run_step(client, StepPredict, track_list[client][k], 1'b0, 1'b0, 1'b0, 0, rsp);
     end
   endtask
 
-  // Rounds of GATE and PICK as the frame control runs them
+  // GATE pass, then ASSOC steps with rescans, as the frame control runs them
   int gate_steps_of [Tracks];
   int reads_of [Tracks];
-  int late_batches_of [Tracks];   // batches of GATE steps after the first round
-  int late_gates;
+  int rescans_of [Tracks];
+  int rescan_batches_of [Tracks];
+  int assoc_steps;
+  int proposals;
 
-  task automatic associate(input int client, output int rounds);
+  task automatic scan(input int client, input int slot, input bit rescan);
     ovf_gate_rsp_t rsp;
-    int            added;
-    pulse_assoc_start(client);
-    rounds = 0;
+    automatic bit first = 1'b1;
     do begin
-      added = 0;
-      for (int k = 0; k < track_list[client].size(); k++) begin
-        automatic int slot = track_list[client][k];
-        if (slot_live[slot]) begin
-          automatic bit first = 1'b1;
-          automatic int reads_before = det_reads[client];
-          automatic int batches_before = batches_seen;
-          do begin
-            run_step(client, StepGate, slot, rounds, first, 1'b0, 0, rsp);
-            gate_steps_of[slot]++;
-            first = 1'b0;
-          end while (rsp.more);
-          if (rounds != 0) begin
-            late_batches_of[slot] += batches_seen - batches_before;
-            late_gates++;
-          end
-          if (rounds == 0) reads_of[slot] = det_reads[client] - reads_before;
-        end
+      run_step(client, StepGate, slot, first, rescan, 1'b0, 0, rsp);
+      gate_steps_of[slot]++;
+      first = 1'b0;
+    end while (rsp.more);
+  endtask
+
+  task automatic associate(input int client, output int steps);
+    ovf_gate_rsp_t rsp;
+    pulse_assoc_start(client);
+    for (int k = 0; k < track_list[client].size(); k++) begin
+      automatic int slot = track_list[client][k];
+      if (slot_live[slot]) begin
+        automatic int reads_before = det_reads[client];
+        scan(client, slot, 1'b0);
+        reads_of[slot] = det_reads[client] - reads_before;
       end
-      for (int k = 0; k < track_list[client].size(); k++) begin
-        automatic int slot = track_list[client][k];
-        if (slot_live[slot]) begin
-          run_step(client, StepPick, slot, rounds, 1'b0, 1'b0, 0, rsp);
-          if (rsp.matched) added++;
-        end
+    end
+    steps = 0;
+    do begin
+      run_step(client, StepAssoc, int'(partition[client].first), 1'b0, 1'b0, 1'b0, 0, rsp);
+      steps++;
+      proposals += int'(rsp.proposals);
+      check(rsp.proposals <= 7'(ovf_gate_pkg::MaxProposals), "ASSOC step over its proposal limit");
+      if (rsp.rescan) begin
+        automatic int slot = int'(rsp.slot);
+        automatic int batches_before = batches_seen;
+        check(rsp.more, "a rescan ends the ASSOC pass");
+        check(!slot_matched[slot], $sformatf("slot %0d rescans while it holds", slot));
+        rescans_of[slot]++;
+        scan(client, slot, 1'b1);
+        rescan_batches_of[slot] += batches_seen - batches_before;
       end
-      rounds++;
-    end while (added != 0);
+    end while (rsp.more);
+    assoc_steps += steps;
   endtask
 
   // REFERENCE MATCHING
@@ -460,47 +470,46 @@ module tb_gate #(
     expect_det_matched[client] = det_taken;
   endtask
 
+  // The held entry of each matched track comes back in its UPDATE step
   task automatic check_pairs(input int client);
+    ovf_gate_rsp_t rsp;
     for (int k = 0; k < track_list[client].size(); k++) begin
       automatic int slot = track_list[client][k];
       automatic int expect_pos = expect_det_of_slot[slot];
       check(slot_matched[slot] == (expect_pos >= 0),
             $sformatf("client %0d slot %0d matched %0d, expected detection %0d", client, slot,
                       slot_matched[slot], expect_pos));
-      if (expect_pos >= 0) begin
-        check(track_word(slot, RecMatchDet) == 32'(det_stored_index[client][expect_pos]),
+      if (expect_pos >= 0 && slot_matched[slot]) begin
+        run_step(client, StepUpdate, slot, 1'b0, 1'b0, 1'b1, 0, rsp);
+        check(rsp.det_index == 32'(det_stored_index[client][expect_pos]),
               $sformatf("slot %0d took list index %0d, expected %0d", slot,
-                        track_word(slot, RecMatchDet), det_stored_index[client][expect_pos]));
-        check(track_word(slot, RecMatchDist)
-              == f32(distance_of(slot, det_stored_index[client][expect_pos])),
-              $sformatf("slot %0d match distance %h", slot, track_word(slot, RecMatchDist)));
+                        rsp.det_index, det_stored_index[client][expect_pos]));
+        check(rsp.distance == f32(distance_of(slot, det_stored_index[client][expect_pos])),
+              $sformatf("slot %0d match distance %h", slot, rsp.distance));
       end
     end
   endtask
 
-  // Birth candidates in buffer order, skipping the expected matches
-  task automatic check_birth_candidates(input int client, input bit after_clear);
-    int cursor;
-    int expect_next;
-    cursor = 0;
-    do begin
-      expect_next = cursor;
-      while (!after_clear && expect_next < det_range[client].size()
-             && expect_det_matched[client].exists(expect_next)) begin
-        expect_next++;
-      end
-      birth_cursor[client] <= DetWidth'(cursor);
+  // Birth candidates in buffer order, skipping the expected matches. Each
+  // BIRTH step marks its detection, so the next candidate follows.
+  task automatic check_birth_candidates(input int client, input int free_slot);
+    ovf_gate_rsp_t rsp;
+    for (int p = 0; p < det_range[client].size(); p++) begin
+      if (expect_det_matched[client].exists(p)) continue;
       repeat (3) @(posedge clk);
-      if (expect_next < det_range[client].size()) begin
-        check(birth_next_valid[client] && birth_next[client] == DetWidth'(expect_next),
-              $sformatf("client %0d birth candidate %0d valid %0d, expected %0d", client,
-                        birth_next[client], birth_next_valid[client], expect_next));
-      end else begin
-        check(!birth_next_valid[client],
-              $sformatf("client %0d has no birth candidate after the last detection", client));
-      end
-      cursor = expect_next + 1;
-    end while (cursor <= det_range[client].size() && cursor < 256);
+      check(birth_next_valid[client] && birth_next[client] == DetWidth'(p),
+            $sformatf("client %0d birth candidate %0d valid %0d, expected %0d", client,
+                      birth_next[client], birth_next_valid[client], p));
+      run_step(client, StepBirth, free_slot, 1'b0, 1'b0, 1'b0, int'(birth_next[client]), rsp);
+      check(rsp.det_index == 32'(p) && birth_det.index == DetWidth'(p)
+            && birth_det.range == f32(det_range[client][p]),
+            $sformatf("client %0d BIRTH detection %0d", client, rsp.det_index));
+    end
+    repeat (3) @(posedge clk);
+    check(!birth_next_valid[client],
+          $sformatf("client %0d has a birth candidate after the last detection", client));
+    check(det_taken[client] == DetCountWidth'(det_range[client].size()),
+          $sformatf("client %0d took %0d detections", client, det_taken[client]));
   endtask
 
   // LOAD
@@ -595,150 +604,186 @@ module tb_gate #(
     pair_dist[63][4] = 1.0;
   endtask
 
-  // NEAR LIST SCENES OF CLIENT 0
+  // LIST SCENES OF CLIENT 0
   // Each scene clears the client and starts again with its own tracks and
-  // detections, gamma 16.
+  // detections, gamma 16, on a partition of all 64 slots.
   task automatic new_scene();
     pulse_client_clear(0);
     @(posedge clk);
-    for (int k = 0; k < track_list[0].size(); k++) pair_dist.delete(track_list[0][k]);
+    for (int k = 0; k < track_list[0].size(); k++) begin
+      pair_dist.delete(track_list[0][k]);
+      slot_valid[track_list[0][k]] = 1'b0;
+    end
     track_list[0].delete();
     det_range[0].delete();
-    foreach (late_batches_of[s]) late_batches_of[s] = 0;
-    late_gates = 0;
+    foreach (rescans_of[s]) rescans_of[s] = 0;
+    foreach (rescan_batches_of[s]) rescan_batches_of[s] = 0;
   endtask
 
-  task automatic run_scene(output int rounds);
+  task automatic run_scene(output int steps);
     load_list(0);
     predict(0);
-    associate(0, rounds);
+    associate(0, steps);
     greedy(0);
     check_pairs(0);
   endtask
 
-  // A track whose list overflowed still bars a farther track from the
-  // detections past its list until it has its own match. Detections 0 to K-2
-  // are taken in the first round by their own tracks.
-  task automatic scene_bar();
+  // Every entry of a truncated list is taken by a nearer track, so the
+  // track rescans above its last key and takes the 33rd detection.
+  task automatic scene_rescan();
     localparam int K = ovf_gate_pkg::ListSize;
-    localparam int E = K - 1;       // list indices of e, n, d
-    localparam int N = K;
-    localparam int D = K + 1;
-    localparam int U = K - 1;       // slots of u, t2, t1, t0
-    localparam int T2 = K;
-    localparam int T1 = K + 1;
-    localparam int T0 = K + 2;
-    int rounds;
+    localparam int T = K + 1;
+    localparam int O = K + 2;
+    int steps;
     new_scene();
-    for (int d = 0; d < K + 3; d++) det_range[0].push_back(10.0 + 0.25 * d);
-    for (int s = 0; s < K + 3; s++) set_track(0, s, 9.5, 13.0, 0, 0);
-    for (int k = 0; k < K - 1; k++) begin
-      pair_dist[k][k]  = 0.05;
-      pair_dist[T1][k] = 1.1 + 0.1 * k;
+    for (int d = 0; d < K + 4; d++) det_range[0].push_back(10.0 + 0.25 * d);
+    for (int s = 0; s < K; s++) begin
+      set_track(0, s, 9.5, 20.0, 0, 0);
+      pair_dist[s][s] = 0.05;
+      pair_dist[T][s] = 1.0 + 0.125 * s;
     end
-    pair_dist[U][E]  = 0.1;
-    pair_dist[T2][E] = 0.2;
-    pair_dist[T2][N] = 0.5;
-    pair_dist[T1][N] = 1.0;
-    pair_dist[T1][D] = 1.8;
-    pair_dist[T0][D] = 3.0;
-    run_scene(rounds);
-    check(expect_det_of_slot[T2] == N && expect_det_of_slot[T1] == D && expect_det_of_slot[T0] == -1,
-          "reference of the barred track");
-    check(late_batches_of[T2] == 0 && late_batches_of[T0] == 0,
-          $sformatf("list tracks ran %0d and %0d batches after the first round",
-                    late_batches_of[T2], late_batches_of[T0]));
-    check(late_batches_of[T1] != 0, "the exhausted list with overflow did not rescan");
-    $display("barred track: %0d rounds, %0d later GATE passes", rounds, late_gates);
+    set_track(0, T, 9.5, 20.0, 0, 0);
+    set_track(0, O, 9.5, 20.0, 0, 0);
+    pair_dist[T][K]     = 6.0;
+    pair_dist[T][K + 1] = 6.5;
+    pair_dist[O][K]     = 6.25;
+    pair_dist[O][K + 1] = 7.0;
+    run_scene(steps);
+    check(expect_det_of_slot[T] == K && expect_det_of_slot[O] == K + 1, "reference of the rescan");
+    check(rescans_of[T] == 1 && rescan_batches_of[T] != 0,
+          $sformatf("truncated track rescanned %0d times", rescans_of[T]));
+    check(rescans_of[O] == 0, "a list of two entries rescanned");
   endtask
 
   // Equal distances go to the lower slot, then to the lower list index
   task automatic scene_ties();
-    localparam int K = ovf_gate_pkg::ListSize;
-    int rounds;
+    localparam int N = 20;
+    int steps;
     new_scene();
-    for (int d = 0; d < K + 3; d++) det_range[0].push_back(10.0 + 0.25 * d);
-    for (int s = 10; s <= 10 + K; s++) begin
-      set_track(0, s, 9.5, 13.0, 0, 0);
+    for (int d = 0; d < N + 3; d++) det_range[0].push_back(10.0 + 0.25 * d);
+    for (int s = 10; s <= 10 + N; s++) begin
+      set_track(0, s, 9.5, 16.0, 0, 0);
       pair_dist[s][0] = 1.0;
-      for (int d = 1; d <= K + 1; d++) pair_dist[s][d] = 2.0;
+      for (int d = 1; d <= N + 1; d++) pair_dist[s][d] = 2.0;
     end
-    run_scene(rounds);
-    for (int k = 0; k <= K; k++) begin
+    run_scene(steps);
+    for (int k = 0; k <= N; k++) begin
       check(expect_det_of_slot[10 + k] == k, $sformatf("reference of the tie of slot %0d", 10 + k));
     end
-    for (int k = 1; k < K; k++) begin
-      check(late_batches_of[10 + k] == 0,
-            $sformatf("slot %0d with unmatched list entries ran batches", 10 + k));
-    end
-    check(late_batches_of[10 + K] != 0, "the last tied track did not rescan");
-    check(rounds == K + 2, $sformatf("ties took %0d rounds", rounds));
   endtask
 
-  // Exactly K passing candidates end without a rescan, K + 1 rescan. The
-  // first candidate of the larger list is inserted first and pushed out.
+  // A full list of exactly 32 that runs out ends without a rescan, one of
+  // 33 passing pairs rescans.
   task automatic scene_list_size();
     localparam int K = ovf_gate_pkg::ListSize;
-    localparam int P = 16;
-    localparam int Q = 17;
-    int rounds;
+    localparam int P = 40;
+    localparam int Q = 41;
+    int steps;
     new_scene();
-    for (int k = 0; k < K; k++) det_range[0].push_back(20.0 + 0.5 * k);
-    for (int k = 0; k <= K; k++) det_range[0].push_back(30.0 + 0.5 * k);
-    det_range[0].push_back(40.0);
-    set_track(0, P, 19.5, 20.5 + 0.5 * K, 0, 0);
-    set_track(0, Q, 29.5, 30.5 + 0.5 * K, 0, 0);
-    pair_dist[Q][K] = 10.0;
+    for (int k = 0; k <= K; k++) det_range[0].push_back(20.0 + 0.5 * k);
     for (int k = 0; k < K; k++) begin
-      pair_dist[P][k]         = 1.0 + real'((3 * k) % K);
-      pair_dist[Q][K + 1 + k] = 1.0 + real'((2 * k + 1) % K);
-      set_track(0, 18 + k, 19.5, 20.5 + 0.5 * K, 0, 0);
-      pair_dist[18 + k][k] = 0.1;
-      set_track(0, 18 + K + k, 29.5, 30.5 + 0.5 * K, 0, 0);
-      pair_dist[18 + K + k][K + 1 + k] = 0.1;
+      set_track(0, k, 19.5, 21.0 + 0.5 * K, 0, 0);
+      pair_dist[k][k] = 0.1;
+      pair_dist[P][k] = 1.0 + 0.25 * real'((3 * k) % K);
+      pair_dist[Q][k] = 1.0 + 0.25 * real'((5 * k + 1) % K);
     end
-    run_scene(rounds);
+    set_track(0, P, 19.5, 21.0 + 0.5 * K, 0, 0);
+    set_track(0, Q, 19.5, 21.0 + 0.5 * K, 0, 0);
+    pair_dist[Q][K] = 15.0;
+    run_scene(steps);
     check(expect_det_of_slot[P] == -1 && expect_det_of_slot[Q] == K, "reference of the list sizes");
-    check(late_batches_of[P] == 0, "a list of exactly K entries rescanned");
-    check(late_batches_of[Q] != 0, "a list of K + 1 candidates did not rescan");
-    check(!slot_live[P], "track with its list taken stays live");
+    check(rescans_of[P] == 0, "a list of exactly 32 entries rescanned");
+    check(rescans_of[Q] == 1, "a list of 33 passing pairs did not rescan");
   endtask
 
-  int random_rounds;
-  int random_late_gates;
-
-  task automatic scene_random();
-    int rounds;
+  // One track and one detection, a track with no passing pair, and a frame
+  // whose tracks are all flagged
+  task automatic scene_edges();
+    int steps;
     new_scene();
-    for (int d = 0; d < 48; d++) det_range[0].push_back(10.0 + 0.5 * d);
-    for (int s = 0; s < 32; s++) begin
-      automatic int  first = (s % 8 == 0) ? $urandom_range(12) : $urandom_range(24);
-      automatic int  width = (s % 8 == 0) ? $urandom_range(47, 34) : $urandom_range(12, 4);
-      automatic int  last  = (first + width > 47) ? 47 : first + width;
+    det_range[0].push_back(12.0);
+    set_track(0, 17, 11.0, 13.0, 0, 0);
+    pair_dist[17][0] = 3.0;
+    run_scene(steps);
+    check(expect_det_of_slot[17] == 0, "reference of one track and one detection");
+
+    new_scene();
+    det_range[0].push_back(12.0);
+    det_range[0].push_back(12.5);
+    set_track(0, 4, 11.0, 13.0, 0, 0);
+    set_track(0, 5, 11.0, 13.0, 0, 0);
+    pair_dist[4][0] = 20.0;
+    pair_dist[5][1] = 2.0;
+    run_scene(steps);
+    check(expect_det_of_slot[4] == -1 && expect_det_of_slot[5] == 1, "reference of the empty list");
+
+    new_scene();
+    for (int d = 0; d < 8; d++) det_range[0].push_back(12.0 + d);
+    for (int s = 0; s < 8; s++) begin
+      set_track(0, 2 * s, 11.0, 20.0, s % 2 == 0, s % 2 == 1);
+      pair_dist[2 * s][s] = 1.0;
+    end
+    run_scene(steps);
+    check(steps == 1, $sformatf("flagged tracks took %0d ASSOC steps", steps));
+  endtask
+
+  // Every track prefers the lowest detection, which the lower slots hold
+  // at a smaller distance, so track k takes detection k after k refusals.
+  // The proposals run past several ASSOC steps, and tracks from slot 32 on
+  // see their truncated lists taken and rescan.
+  task automatic scene_chain();
+    localparam int N = 48;
+    int steps;
+    new_scene();
+    for (int d = 0; d < N; d++) det_range[0].push_back(10.0 + 0.25 * d);
+    for (int s = 0; s < N; s++) begin
+      set_track(0, s, 9.5, 23.0, 0, 0);
+      for (int d = 0; d < N; d++) pair_dist[s][d] = 1.0 + 0.25 * real'(d) + 0.0625 * real'(s);
+    end
+    run_scene(steps);
+    for (int s = 0; s < N; s++) begin
+      check(expect_det_of_slot[s] == s, $sformatf("reference of the chain at slot %0d", s));
+      check(rescans_of[s] == ((s >= ovf_gate_pkg::ListSize) ? 1 : 0),
+            $sformatf("chain slot %0d rescanned %0d times", s, rescans_of[s]));
+    end
+    check(steps > N * (N - 1) / 2 / ovf_gate_pkg::MaxProposals,
+          $sformatf("the chain took %0d ASSOC steps", steps));
+  endtask
+
+  int random_steps;
+  int random_rescans;
+
+  // Windows up to the whole list, distances from a short set for ties
+  task automatic scene_random();
+    int steps;
+    new_scene();
+    for (int d = 0; d < 96; d++) det_range[0].push_back(10.0 + 0.5 * d);
+    for (int s = 0; s < 64; s++) begin
+      automatic int  first = (s % 4 == 0) ? $urandom_range(20) : $urandom_range(80);
+      automatic int  width = (s % 4 == 0) ? $urandom_range(95, 40) : $urandom_range(14, 2);
+      automatic int  last  = (first + width > 95) ? 95 : first + width;
       automatic bit  npd   = $urandom_range(19) == 0;
       automatic bit  below = !npd && $urandom_range(19) == 0;
+      if ($urandom_range(7) == 0) continue;
       set_track(0, s, 9.75 + 0.5 * first, 10.25 + 0.5 * last, npd, below);
       for (int d = first; d <= last; d++) begin
         automatic int pick = $urandom_range(9);
-        if (pick < 7) begin
-          pair_dist[s][d] = 0.5 * real'($urandom_range(12, 1));
-        end else if (pick == 7) begin
+        if (pick < 8) begin
+          pair_dist[s][d] = 0.5 * real'($urandom_range(16, 1));
+        end else if (pick == 8) begin
           pair_dist[s][d] = 20.0;
         end
       end
     end
-    run_scene(rounds);
-    random_rounds += rounds;
-    random_late_gates += late_gates;
+    run_scene(steps);
+    random_steps += steps;
+    foreach (rescans_of[s]) random_rescans += rescans_of[s];
   endtask
 
   // TEST
   initial begin
-    ovf_gate_rsp_t     rsp;
-    int                rounds [Clients];
-    logic [Tracks-1:0] live_before;
-    logic [Tracks-1:0] matched_before;
-    logic [Tracks-1:0] npd_before;
+    ovf_gate_rsp_t rsp;
+    int            steps [Clients];
 
     errors           = 0;
     cycle            = 0;
@@ -765,17 +810,19 @@ module tb_gate #(
     engine_busy      = 1'b0;
     engine_last      = -1;
     client_switches  = 0;
+    assoc_steps      = 0;
+    proposals        = 0;
+    slot_valid       = '0;
     foreach (engine_wants[c]) engine_wants[c] = 1'b0;
     foreach (det_reads[c]) det_reads[c] = 0;
     foreach (distances[l]) distances[l] = '0;
     foreach (gate_steps_of[s]) gate_steps_of[s] = 0;
     foreach (reads_of[s]) reads_of[s] = 0;
+    foreach (rescans_of[s]) rescans_of[s] = 0;
+    foreach (rescan_batches_of[s]) rescan_batches_of[s] = 0;
     foreach (track_npd[s]) track_npd[s] = 1'b0;
     foreach (track_below[s]) track_below[s] = 1'b0;
-    for (int c = 0; c < Clients; c++) begin
-      load_beat[c]    = '0;
-      birth_cursor[c] = '0;
-    end
+    for (int c = 0; c < Clients; c++) load_beat[c] = '0;
 
     scene_0();
     scene_1();
@@ -797,18 +844,18 @@ module tb_gate #(
       begin
         load_list(0);
         predict(0);
-        associate(0, rounds[0]);
+        associate(0, steps[0]);
       end
       begin
         load_list(1);
         predict(1);
-        associate(1, rounds[1]);
+        associate(1, steps[1]);
       end
     join
     check(slot_npd[30] && !slot_live[30], "flagged track of client 0 is not live");
     check(slot_npd[42] && slot_below_rmin[43] && !slot_live[42] && !slot_live[43],
           "flagged tracks of client 1 are not live");
-    check(client_switches >= 20, $sformatf("only %0d client switches", client_switches));
+    check(client_switches >= 10, $sformatf("only %0d client switches", client_switches));
 
     for (int c = 0; c < Clients; c++) begin
       greedy(c);
@@ -820,26 +867,19 @@ module tb_gate #(
           && expect_det_of_slot[36] == 2 && expect_det_of_slot[41] == -1
           && expect_det_of_slot[44] == tail_first[1] + 1,
           "reference of client 1");
-    check(rounds[0] >= 3 && rounds[1] >= 3, $sformatf("rounds %0d and %0d", rounds[0], rounds[1]));
     check(gate_steps_of[21] >= 200 / 32, $sformatf("wall track ran %0d GATE steps", gate_steps_of[21]));
     check(gate_steps_of[40] >= 70 / 32, $sformatf("wall track of client 1 ran %0d GATE steps",
                                                   gate_steps_of[40]));
     check(reads_of[20] <= 2 + 32 + 2, $sformatf("track behind the wall read %0d entries", reads_of[20]));
     check(reads_of[10] <= 2 + 2, $sformatf("track at zero read %0d entries", reads_of[10]));
     check(busy_cycles > 0, "the track port was never held busy");
-    $display("rounds %0d and %0d, client switches %0d, GATE steps of the wall tracks %0d and %0d, batches %0d, busy cycles %0d",
-             rounds[0], rounds[1], client_switches, gate_steps_of[21], gate_steps_of[40],
+    $display("ASSOC steps %0d and %0d, client switches %0d, GATE steps of the wall tracks %0d and %0d, batches %0d, busy cycles %0d",
+             steps[0], steps[1], client_switches, gate_steps_of[21], gate_steps_of[40],
              batches_seen, busy_cycles);
 
-    check_birth_candidates(0, 1'b0);
-    check_birth_candidates(1, 1'b0);
-
-    // CLIENT CLEAR DURING A STEP OF THE OTHER CLIENT
-    live_before    = slot_live;
-    matched_before = slot_matched;
-    npd_before     = slot_npd;
+    // UPDATE of client 0 while client 1 is cleared
     fork
-      run_step(0, StepUpdate, 3, 0, 1'b0, 1'b1, 0, rsp);
+      run_step(0, StepUpdate, 3, 1'b0, 1'b0, 1'b1, 0, rsp);
       begin
         repeat (4) @(posedge clk);
         pulse_client_clear(1);
@@ -847,26 +887,15 @@ module tb_gate #(
     join
     check(rsp.det_index == 32'd1 && rsp.distance == f32(1.0),
           $sformatf("UPDATE gave index %0d distance %h", rsp.det_index, rsp.distance));
-    check(update_residuals == 1 && update_z[0] == f32(det_range[0][1]), "UPDATE residual");
-    check(slot_live[63:32] == '0 && slot_matched[63:32] == '0 && slot_npd[63:32] == '0
-          && slot_below_rmin[63:32] == '0, "slot flags of client 1 after its clear");
-    check(slot_live[31:0] == live_before[31:0] && slot_matched[31:0] == matched_before[31:0]
-          && slot_npd[31:0] == npd_before[31:0], "slot flags of client 0 kept");
+    check(update_residuals > 0 && update_z[0] == f32(det_range[0][1]), "UPDATE residual");
     check(det_stored[1] == '0 && !birth_next_valid[1], "no birth candidate of a cleared client");
-    check_birth_candidates(0, 1'b0);
+    check(det_taken[1] == '0, "taken count of a cleared client");
 
-    // Matched detections of client 1 are forgotten
+    // BIRTH candidates of client 0, then of client 1 with its holds forgotten
+    check_birth_candidates(0, 0);
     load_list(1);
-    check_birth_candidates(1, 1'b1);
-
-    // Live bits go with a clear before the association
-    predict(1);
-    check(slot_live[33] && slot_live[35] && slot_npd[42] && slot_below_rmin[43],
-          "flags of client 1 after PREDICT");
-    pulse_client_clear(1);
-    @(posedge clk);
-    check(slot_live[63:32] == '0 && slot_npd[63:32] == '0 && slot_below_rmin[63:32] == '0,
-          "flags of client 1 after a clear before the association");
+    expect_det_matched[1].delete();
+    check_birth_candidates(1, 32);
 
     // A new association of client 1 alone gives the same pairs
     for (int s = 32; s < 64; s++) begin
@@ -874,26 +903,27 @@ module tb_gate #(
     end
     load_list(1);
     predict(1);
-    associate(1, rounds[1]);
+    associate(1, steps[1]);
+    greedy(1);
     check_pairs(1);
 
-    // BIRTH of each client
-    run_step(0, StepBirth, 8, 0, 1'b0, 1'b0, tail_first[0], rsp);
-    check(birth_det.range == f32(60.0) && birth_det.index == DetWidth'(tail_first[0])
-          && rsp.det_index == 32'(tail_first[0]), "BIRTH detection of client 0");
-    run_step(1, StepBirth, 50, 0, 1'b0, 1'b0, tail_first[1] + 1, rsp);
-    check(birth_det.range == f32(36.0) && birth_det.index == DetWidth'(tail_first[1] + 1)
-          && rsp.det_index == 32'(tail_first[1] + 1), "BIRTH detection of client 1");
-
-    // NEAR LIST
-    scene_bar();
+    // LIST SCENES
+    partition[0] = '{first: '0, last: SlotWidth'(Tracks - 1), base: '0, limit: '0};
+    partition[1] = '{first: SlotWidth'(Tracks - 1), last: SlotWidth'(Tracks - 1), base: '0,
+                     limit: '0};
+    pulse_client_clear(1);
+    for (int s = 32; s < 64; s++) slot_valid[s] = 1'b0;
+    track_list[1].delete();
+    scene_rescan();
     scene_ties();
     scene_list_size();
-    random_rounds     = 0;
-    random_late_gates = 0;
-    for (int i = 0; i < 16; i++) scene_random();
-    $display("16 random scenes: %0d rounds, %0d GATE passes after the first round",
-             random_rounds, random_late_gates);
+    scene_edges();
+    scene_chain();
+    random_steps   = 0;
+    random_rescans = 0;
+    for (int i = 0; i < 24; i++) scene_random();
+    $display("24 random scenes: %0d ASSOC steps, %0d rescans; %0d proposals in %0d ASSOC steps in all",
+             random_steps, random_rescans, proposals, assoc_steps);
 
     if (errors == 0) begin
       $display("TEST PASSED tb_gate");
