@@ -64,6 +64,13 @@ module ovf_gate_match
   localparam int unsigned HolderWidth = $bits(ovf_holder_t);
   localparam int unsigned CountWidth  = $clog2(MaxProposals + 1);
 
+  typedef enum logic [1:0] {
+    PrefetchNone,
+    PrefetchIssued,
+    PrefetchArrive,
+    PrefetchReady
+  } prefetch_state_e;
+
   typedef enum logic [2:0] {
     MatchIdle,
     MatchStart,
@@ -108,6 +115,9 @@ module ovf_gate_match
   ovf_holder_t             holder_q;
   logic [CountWidth-1:0]   count_q;
   logic                    more_q;
+  logic                    wr_pending_q;  // holder write moved past a read
+  logic [DetAddrBits-1:0]  wr_addr_q;
+  ovf_holder_t             wr_data_q;
   logic                    rescan_q;
   logic [SlotWidth-1:0]    rescan_slot_q;
 
@@ -119,6 +129,11 @@ module ovf_gate_match
   // SLOT BITS
   logic [Tracks-1:0] free_q;     // a fresh list waits to propose
   logic [Tracks-1:0] holds_q;
+
+  // Next free slot and its first list word, read while a chain runs
+  prefetch_state_e   prefetch_q;
+  logic [SlotWidth-1:0] prefetch_slot_q;
+  ovf_list_word_t    prefetch_word_q;
 
   // LOWEST FREE SLOT
   logic                free_found;
@@ -213,11 +228,26 @@ module ovf_gate_match
   logic decide;
   logic go_same;
   logic go_find;
+  logic find_prefetched;     // the prefetched word is at hand
+  logic find_issued;         // the prefetched word arrives next cycle
+  logic find_new;            // no prefetch, the lowest free slot is read
+  logic prefetch_issue;
+  ovf_list_word_t prefetch_word;
+  logic bypass;
 
   assign decide  = state_q == MatchDecide;
   assign go_same = decide && decide_same && !step_full;
   assign go_find = (decide && decide_find && !step_full)
                 || (state_q == MatchStart && !resume_valid_q[client_q]);
+
+  assign prefetch_word   = (prefetch_q == PrefetchReady) ? prefetch_word_q : list_data_i;
+  assign find_prefetched = go_find && prefetch_q inside {PrefetchArrive, PrefetchReady};
+  assign find_issued     = go_find && prefetch_q == PrefetchIssued;
+  assign find_new        = go_find && prefetch_q == PrefetchNone && free_ok;
+
+  // The list port is idle while a proposal waits for its holder
+  assign prefetch_issue = prefetch_q == PrefetchNone && free_ok
+                       && state_q inside {MatchListWait, MatchPropose, MatchHoldWait};
 
   // List reads: the next word of the proposer, a displaced holder's word or
   // the first word of the lowest free slot
@@ -229,8 +259,8 @@ module ovf_gate_match
       list_req_o  = 1'b1;
       list_slot_o = resume_slot_q[client_q];
       list_word_o = ListWordWidth'(resume_pos_q[client_q] >> WordPosWidth);
-    end else if (go_find) begin
-      list_req_o  = free_ok;
+    end else if (find_new || prefetch_issue) begin
+      list_req_o  = 1'b1;
       list_slot_o = free_slot;
       list_word_o = '0;
     end else if (go_same && !same_word) begin
@@ -242,23 +272,40 @@ module ovf_gate_match
     end
   end
 
-  // Holder reads of the offered detection
+  // Holder reads of the offered detection. A win whose next offer is read
+  // in the same cycle writes one cycle later, and a read of the detection
+  // just won takes the written holder instead of the store.
+  logic                   hold_rd_now;
+  logic [DetAddrBits-1:0] hold_rd_addr;
+  logic                   wr_now;
+  logic                   wr_later;
+  ovf_entry_t             read_offer;
+
   always_comb begin
-    hold_rd   = 1'b0;
-    hold_addr = first_offer.key.addr[DetAddrBits-1:0];
+    hold_rd_now = 1'b0;
+    read_offer  = first_offer;
     if (state_q == MatchPropose) begin
-      hold_rd = 1'b1;
+      hold_rd_now = 1'b1;
     end else if (go_same && same_word) begin
-      hold_rd   = 1'b1;
-      hold_addr = next_offer.key.addr[DetAddrBits-1:0];
-    end
-    if (decide && wins) begin
-      hold_addr = offer_q.key.addr[DetAddrBits-1:0];
+      hold_rd_now = 1'b1;
+      read_offer  = next_offer;
+    end else if (find_prefetched) begin
+      hold_rd_now = 1'b1;
+      read_offer  = prefetch_word[0];
     end
   end
 
-  assign hold_wr    = decide && wins;
-  assign hold_wdata = '{
+  assign hold_rd_addr = read_offer.key.addr[DetAddrBits-1:0];
+  assign wr_later     = decide && wins && hold_rd_now;
+  assign wr_now       = (decide && wins && !hold_rd_now) || wr_pending_q;
+  assign bypass       = decide && wins && hold_rd_now
+                     && hold_rd_addr == offer_q.key.addr[DetAddrBits-1:0];
+
+  assign hold_rd    = hold_rd_now;
+  assign hold_wr    = wr_now;
+  assign hold_addr  = wr_now ? (wr_pending_q ? wr_addr_q : offer_q.key.addr[DetAddrBits-1:0])
+                             : hold_rd_addr;
+  assign hold_wdata = wr_pending_q ? wr_data_q : '{
     slot:      slot_q,
     distance:  offer_q.key.distance,
     pos:       pos_q,
@@ -266,7 +313,7 @@ module ovf_gate_match
     truncated: offer_q.truncated
   };
 
-  assign offer_addr = hold_addr;
+  assign offer_addr = hold_rd_addr;
   assign offer_held = held_bits_q[client_q][offer_addr];
 
   for (genvar c = 0; c < Clients; c++) begin : g_holder
@@ -287,28 +334,62 @@ module ovf_gate_match
   // STEP SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= MatchIdle;
-      client_q      <= '0;
-      last_q        <= '0;
-      lower_q       <= '0;
-      slot_q        <= '0;
-      pos_q         <= '0;
-      word_q        <= '0;
-      offer_q       <= '0;
-      held_q        <= 1'b0;
-      holder_q      <= '0;
-      count_q       <= '0;
-      more_q        <= 1'b0;
-      rescan_q      <= 1'b0;
-      rescan_slot_q <= '0;
+      state_q         <= MatchIdle;
+      client_q        <= '0;
+      last_q          <= '0;
+      lower_q         <= '0;
+      slot_q          <= '0;
+      pos_q           <= '0;
+      word_q          <= '0;
+      offer_q         <= '0;
+      held_q          <= 1'b0;
+      holder_q        <= '0;
+      count_q         <= '0;
+      more_q          <= 1'b0;
+      wr_pending_q    <= 1'b0;
+      wr_addr_q       <= '0;
+      wr_data_q       <= '0;
+      rescan_q        <= 1'b0;
+      rescan_slot_q   <= '0;
+      prefetch_q      <= PrefetchNone;
+      prefetch_slot_q <= '0;
+      prefetch_word_q <= '0;
     end else begin
       // Holder data of a read two cycles back
       if (state_q == MatchHoldWait) begin
         holder_q <= ovf_holder_t'(hold_rdata[client_q]);
+        if (wr_pending_q && wr_addr_q == offer_q.key.addr[DetAddrBits-1:0]) begin
+          holder_q <= wr_data_q;
+        end
       end
-      if (state_q == MatchPropose || (go_same && same_word)) begin
-        held_q  <= offer_held;
-        offer_q <= (state_q == MatchPropose) ? first_offer : next_offer;
+      if (hold_rd_now) begin
+        held_q  <= offer_held || bypass;
+        offer_q <= read_offer;
+      end
+
+      wr_pending_q <= wr_later;
+      if (wr_later) begin
+        wr_addr_q <= offer_q.key.addr[DetAddrBits-1:0];
+        wr_data_q <= hold_wdata;
+      end
+
+      // Prefetch of the lowest free slot
+      unique case (prefetch_q)
+        PrefetchNone: begin
+          if (prefetch_issue) begin
+            prefetch_q      <= PrefetchIssued;
+            prefetch_slot_q <= free_slot;
+          end
+        end
+        PrefetchIssued: prefetch_q <= PrefetchArrive;
+        PrefetchArrive: begin
+          prefetch_q      <= PrefetchReady;
+          prefetch_word_q <= list_data_i;
+        end
+        default: ;
+      endcase
+      if (find_prefetched || find_issued || state_q == MatchEnd) begin
+        prefetch_q <= PrefetchNone;
       end
 
       unique case (state_q)
@@ -359,7 +440,7 @@ module ovf_gate_match
             more_q        <= 1'b1;
             state_q       <= MatchEnd;
           end else if (step_full) begin
-            more_q  <= 1'b1;
+            more_q  <= !decide_find || free_ok || prefetch_q != PrefetchNone;
             state_q <= MatchEnd;
           end else if (decide_same) begin
             pos_q   <= next_pos;
@@ -368,7 +449,16 @@ module ovf_gate_match
             slot_q  <= holder_q.slot;
             pos_q   <= holder_next_pos;
             state_q <= MatchListWait;
-          end else if (free_ok) begin
+          end else if (find_prefetched) begin
+            slot_q  <= prefetch_slot_q;
+            pos_q   <= '0;
+            word_q  <= prefetch_word;
+            state_q <= MatchHoldWait;
+          end else if (find_issued) begin
+            slot_q  <= prefetch_slot_q;
+            pos_q   <= '0;
+            state_q <= MatchPropose;
+          end else if (find_new) begin
             slot_q  <= free_slot;
             pos_q   <= '0;
             state_q <= MatchListWait;
@@ -442,7 +532,7 @@ module ovf_gate_match
   assign take_index  = free_index;
   assign win_index   = slot_q[SlotBits-1:0];
   assign lose_index  = holder_q.slot[SlotBits-1:0];
-  assign take_free   = go_find && free_ok;
+  assign take_free   = find_new || prefetch_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,6 +541,10 @@ module ovf_gate_match
     end else begin
       if (take_free) begin
         free_q[take_index] <= 1'b0;
+      end
+      // A prefetched slot left unused goes back at the end of the step
+      if (state_q == MatchEnd && prefetch_q != PrefetchNone) begin
+        free_q[prefetch_slot_q[SlotBits-1:0]] <= 1'b1;
       end
       if (list_ready_i) begin
         free_q[list_index] <= list_filled_i;
@@ -541,6 +635,9 @@ module ovf_gate_match
   a_step_bound: assert property (32'(count_q) <= MaxProposals);
   a_birth_unheld: assert property (birth_i |-> !held_bits_q[birth_client][birth_addr]);
   a_free_not_holding: assert property ((free_q & holds_q) == '0);
+  a_one_holder_port_use: assert property (!(hold_rd_now && wr_now));
+  a_prefetch_free: assert property (prefetch_q != PrefetchNone |-> !free_q[prefetch_slot_q[SlotBits-1:0]]
+                                    && !holds_q[prefetch_slot_q[SlotBits-1:0]]);
 `endif
 
 endmodule
