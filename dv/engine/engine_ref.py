@@ -9,7 +9,7 @@ import numpy as np
 SEED = 20240611
 RTOL = 2e-5
 F32_PI = struct.unpack(">f", bytes.fromhex("40490fdb"))[0]
-KIND = {"SETUP": 0, "PREDICT": 1, "GATE": 2, "PICK": 3, "UPDATE": 4, "BIRTH": 5}
+KIND = {"SETUP": 0, "PREDICT": 1, "GATE": 2, "ASSOC": 3, "UPDATE": 4, "BIRTH": 5}
 
 
 def f32(x):
@@ -252,7 +252,7 @@ def main():
     bench.step("PREDICT", 0, 9)
     predict_expect(bench, 0, 9, frames[0], x, p)
 
-    # GATE, 21 candidates, an empty step, then 32 candidates and PICK
+    # GATE, 21 candidates, an empty step, then 32 candidates and ASSOC
     x, p = random_track(rng)
     xp, pp, meas, jac, fac = predicted_track(frames[1], x, p)
     write_scratch(bench, 1, 10, meas, jac, fac)
@@ -268,14 +268,14 @@ def main():
                 d2 = float(np.sum((linv @ np.array(y)) ** 2))
                 bench.emit("chkdist", lane, f"{hex64(d2):016x}", f"{hex64(RTOL * (d2 + 1e-3)):016x}")
                 bench.checks += 1
-        more, hit = int(len(counts) == 3), int(len(counts) != 0)
-        bench.emit("grsp", 0, 0, more, hit, 0)
+        more, rescan = int(len(counts) == 3), int(len(counts) != 0)
+        bench.emit("grsp", 0, 0, more, rescan, 0)
         bench.step("GATE", 1, 10)
-        bench.emit("chkgate", more, hit)
+        bench.emit("chkgate", more, rescan)
         bench.checks += 1
-    bench.emit("grsp", 0, 0, 0, 0, 1)
-    bench.step("PICK", 1, 10)
-    bench.emit("chkmatch", 1)
+    bench.emit("grsp", 0, 0, 0, 0, 64)
+    bench.step("ASSOC", 1, 10)
+    bench.emit("chkassoc", 64)
     bench.checks += 1
 
     # UPDATE with a match

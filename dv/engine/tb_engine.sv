@@ -408,7 +408,7 @@ module tb_engine;
           gate_done_pulse();
         end
       end
-      StepPick: begin
+      StepAssoc: begin
         repeat (2) @(posedge clk);
         gate_done_pulse();
       end
@@ -457,7 +457,7 @@ module tb_engine;
 
   // STEPS
   function automatic string step_label(input ovf_step_req_t req);
-    string names[Kinds] = '{"SETUP", "PREDICT", "GATE", "PICK", "UPDATE", "BIRTH"};
+    string names[Kinds] = '{"SETUP", "PREDICT", "GATE", "ASSOC", "UPDATE", "BIRTH"};
     int candidates = 0;
     if (req.kind == StepGate) begin
       foreach (batches[n]) begin
@@ -588,15 +588,15 @@ module tb_engine;
         "chkgate": begin
           code = $fscanf(fd, "%d %d", a, b);
           checks++;
-          if (last_rsp.gate_more != a[0] || last_rsp.gate_hit != b[0]) begin
+          if (last_rsp.gate_more != a[0] || last_rsp.rescan != b[0]) begin
             fail("GATE response");
           end
         end
-        "chkmatch": begin
+        "chkassoc": begin
           code = $fscanf(fd, "%d", a);
           checks++;
-          if (last_rsp.matched != a[0]) begin
-            fail("PICK response");
+          if (last_rsp.proposals != 7'(a)) begin
+            fail("ASSOC response");
           end
         end
         "chkfin": begin
@@ -635,8 +635,8 @@ module tb_engine;
           next_gate_rsp.det_index = a;
           next_gate_rsp.distance = b;
           next_gate_rsp.more = c[0];
-          next_gate_rsp.hit = d[0];
-          next_gate_rsp.matched = e[0];
+          next_gate_rsp.rescan = d[0];
+          next_gate_rsp.proposals = 7'(e);
         end
         "birth": begin
           code = $fscanf(fd, "%h %h %h %d", a, b, c, d);
@@ -663,7 +663,7 @@ module tb_engine;
     budget["SETUP"]        = 150;
     budget["PREDICT"]      = 240;
     budget["GATE 32 cand"] = 90;
-    budget["PICK"]         = 10;
+    budget["ASSOC"]        = 10;
     budget["UPDATE hit"]   = 240;
     budget["UPDATE miss"]  = 40;
     budget["BIRTH"]        = 50;
