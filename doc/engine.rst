@@ -176,7 +176,7 @@ PREDICT        236    228   236   240
 GATE, 0 cand   14     14    6
 GATE, 21 cand  86     86    67
 GATE, 32 cand  104    104   85    90
-PICK           4      4     4     10
+ASSOC          4      4     4     10
 UPDATE, hit    227    227   227   240
 UPDATE, miss   20     20    20    40
 BIRTH          86     69    86    50

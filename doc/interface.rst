@@ -347,7 +347,8 @@ and the completion:
 3. SETUP. The frame constants are computed.
 4. LOAD and PREDICT. The detection list is read and each detection validated,
    while every valid track of the client is predicted.
-5. ASSOCIATE. Detections are gated and associated with tracks.
+5. ASSOCIATE. Detections are gated against every track (GATE steps) and
+   associated with tracks (ASSOC steps).
 6. UPDATE. Every track is updated or coasts, its counters advance, and each
    surviving track emits its record.
 7. BIRTH. Unassociated detections start new tracks, each of which emits its
@@ -406,6 +407,17 @@ index): the smallest pair is matched, every pair that shares its track or its
 detection is removed, and so on. The result is one-to-one, and a conflict goes
 to the smaller distance with ties to the lower track slot and then to the lower
 detection index. A detection left unmatched is a birth candidate.
+
+The block finds this matching by deferred acceptance. Each track keeps a
+candidate list of its passing pairs in increasing order of (d^2, list index),
+up to 32 of them, and offers itself to the detections of its list in turn. A
+detection keeps the smaller of its holder and the new track by (d^2, slot),
+and a track that loses its detection goes on down its list. A track with more
+than 32 passing pairs keeps the 32 smallest, and when it loses all of them it
+scans its window again for the next 32. Because tracks and detections rank
+pairs by the same order, the outcome is the greedy matching above, whatever
+the order of the offers. A frame with more than 32 passing pairs for one track
+therefore gives the same result as any other.
 
 Only detections whose range lies in ``[r_hat - w, r_hat + w]`` with
 ``w = sqrt(GAMMA * S11)`` are tested against a track. No detection outside
@@ -497,7 +509,20 @@ Scheduling
 ----------
 
 The engine runs one step at a time, and steps of different clients interleave
-at step boundaries. A step works on one track or one detection of one client.
+at step boundaries. A step works on one track or one detection of one client,
+except ASSOC. The step kinds are:
+
+========== ==========================================================
+Step       Work
+========== ==========================================================
+SETUP      frame constants
+PREDICT    one track
+GATE       up to 32 detections of one track's window
+ASSOC      up to 64 offers of the client's association, in the order
+           set by the client's own candidate lists
+UPDATE     one track
+BIRTH      one detection
+========== ==========================================================
 The scheduler uses deficit round robin counted in engine cycles. On its turn a
 client gains ``WEIGHT * QUANTUM`` cycles and runs steps while its deficit is
 positive. The cycles of a step are subtracted when it ends. A client with no
@@ -590,7 +615,8 @@ completes within
 
 cycles. Here ``B`` is the frame's charge (at most BUDGET plus one step when
 BUDGET is set), ``w_c`` and ``w_k`` are weights, the sum runs over the other
-built clients, ``S = 300`` is the longest step in cycles, ``N`` is the number
+built clients, ``S = 300`` bounds the longest step in cycles (PREDICT and
+UPDATE take about 240 and an ASSOC step of 64 offers at most 270), ``N`` is the number
 of steps of the frame and ``D`` is the time to write its records. A turn of
 another client is counted as ``2 * w_k * QUANTUM`` because a kept deficit can
 double it.

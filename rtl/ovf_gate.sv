@@ -583,11 +583,12 @@ module ovf_gate
 
         GateMatch: begin
           if (match_done) begin
-            rsp_q.more   <= match_more;
-            rsp_q.rescan <= match_rescan;
+            rsp_q.more      <= match_more;
+            rsp_q.rescan    <= match_rescan;
             rsp_q.slot      <= match_rescan_slot;
             rsp_q.proposals <= match_proposals;
-            state_q      <= GateDone;
+            done_q          <= 1'b1;
+            state_q         <= GateIdle;
           end
         end
 

@@ -27,7 +27,7 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
          +--------------| ovf_track_mgr  |   +--------v----------+  +-----v------+
                         | track SRAM,    |<->| ovf_mx_engine     |<>| ovf_gate   |
                         | M-of-N, output |   | ovf_useq, ROM,    |  | windows,   |
-                        | records        |   | 8 x ovf_lane/fma  |  | rounds     |
+                        | records        |   | 8 x ovf_lane/fma  |  | matching   |
                         +----------------+   +--------^----------+  +-----^------+
                                                       |                   |
                                                +------v-------------------+--+
