@@ -331,6 +331,30 @@ module ovf_gate_match
     );
   end
 
+  // PARTITION START MASK
+  // Slots at or above the first slot of the partition, from a compare of
+  // the upper slot bits per group of 32 and a short shift inside the group
+  localparam int unsigned GroupBits = 5;
+  localparam int unsigned Groups    = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
+
+  logic [Tracks-1:0]             lower_mask;
+  logic [(1 << GroupBits)-1:0]   low_mask;
+  logic [SlotWidth-GroupBits-1:0] first_group;
+
+  assign first_group = first_i[SlotWidth-1:GroupBits];
+  assign low_mask    = {(1 << GroupBits){1'b1}} << first_i[GroupBits-1:0];
+
+  for (genvar g = 0; g < Groups; g++) begin : g_lower
+    for (genvar b = 0; b < (1 << GroupBits) && g * (1 << GroupBits) + b < Tracks; b++) begin : g_bit
+      if (g == 0) begin : g_first
+        assign lower_mask[b] = first_group == '0 && low_mask[b];
+      end else begin : g_later
+        assign lower_mask[g*(1<<GroupBits)+b] = (32'(first_group) < g)
+                                             || (32'(first_group) == g && low_mask[b]);
+      end
+    end
+  end
+
   // STEP SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,7 +421,7 @@ module ovf_gate_match
           if (start_i) begin
             client_q <= client_i[ClientBits-1:0];
             last_q   <= last_i;
-            lower_q  <= {Tracks{1'b1}} << first_i[SlotBits-1:0];
+            lower_q  <= lower_mask;
             count_q  <= '0;
             more_q   <= 1'b0;
             rescan_q <= 1'b0;
@@ -534,30 +558,50 @@ module ovf_gate_match
   assign lose_index  = holder_q.slot[SlotBits-1:0];
   assign take_free   = find_new || prefetch_issue;
 
+  // Free bits have one writer a cycle: GATE ends and slot resets fall in
+  // other steps than the takes and returns of an ASSOC step.
+  logic                give_back;
+  logic                free_write;
+  logic [SlotBits-1:0] free_index_wr;
+  logic                free_value;
+  logic                hold_write;
+  logic [SlotBits-1:0] hold_index_wr;
+
+  assign give_back = state_q == MatchEnd && prefetch_q != PrefetchNone;
+
+  always_comb begin
+    free_write    = 1'b1;
+    free_index_wr = take_index;
+    free_value    = 1'b0;
+    if (give_back) begin
+      free_index_wr = prefetch_slot_q[SlotBits-1:0];
+      free_value    = 1'b1;
+    end else if (list_ready_i) begin
+      free_index_wr = list_index;
+      free_value    = list_filled_i;
+    end else if (slot_reset_i) begin
+      free_index_wr = reset_index;
+    end else begin
+      free_write = take_free;
+    end
+  end
+
+  assign hold_write    = (decide && wins) || slot_reset_i;
+  assign hold_index_wr = slot_reset_i ? reset_index : win_index;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q  <= '0;
       holds_q <= '0;
     end else begin
-      if (take_free) begin
-        free_q[take_index] <= 1'b0;
-      end
-      // A prefetched slot left unused goes back at the end of the step
-      if (state_q == MatchEnd && prefetch_q != PrefetchNone) begin
-        free_q[prefetch_slot_q[SlotBits-1:0]] <= 1'b1;
-      end
-      if (list_ready_i) begin
-        free_q[list_index] <= list_filled_i;
-      end
-      if (slot_reset_i) begin
-        free_q[reset_index]  <= 1'b0;
-        holds_q[reset_index] <= 1'b0;
+      if (free_write) begin
+        free_q[free_index_wr] <= free_value;
       end
       if (decide && displaces) begin
         holds_q[lose_index] <= 1'b0;
       end
-      if (decide && wins) begin
-        holds_q[win_index] <= 1'b1;
+      if (hold_write) begin
+        holds_q[hold_index_wr] <= !slot_reset_i;
       end
     end
   end
@@ -576,13 +620,21 @@ module ovf_gate_match
   assign birth_addr   = birth_det_i[DetAddrBits-1:0];
   assign birth_client = birth_client_i[ClientBits-1:0];
 
-  for (genvar c = 0; c < Clients; c++) begin : g_held
-    logic set_hold;
-    logic set_birth;
+  // One decoder marks the held or born detection of the step's client
+  logic                   mark;
+  logic [ClientBits-1:0]  mark_client;
+  logic [DetAddrBits-1:0] mark_addr;
+  logic [Detections-1:0]  mark_bits;
 
-    assign set_hold  = decide && wins && !held_q && client_q == ClientBits'(c);
-    assign set_birth = birth_i && birth_client == ClientBits'(c)
-                     && !held_bits_q[c][birth_addr];
+  assign mark        = (decide && wins && !held_q) || birth_i;
+  assign mark_client = birth_i ? birth_client : client_q;
+  assign mark_addr   = birth_i ? birth_addr : offer_q.key.addr[DetAddrBits-1:0];
+  assign mark_bits   = Detections'(1) << mark_addr;
+
+  for (genvar c = 0; c < Clients; c++) begin : g_held
+    logic mark_own;
+
+    assign mark_own = mark && mark_client == ClientBits'(c);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -591,14 +643,9 @@ module ovf_gate_match
       end else if (pass_start_i[c] || client_clear_i[c]) begin
         held_bits_q[c] <= '0;
         taken_o[c]     <= '0;
-      end else begin
-        if (set_hold) begin
-          held_bits_q[c][offer_q.key.addr[DetAddrBits-1:0]] <= 1'b1;
-        end
-        if (set_birth) begin
-          held_bits_q[c][birth_addr] <= 1'b1;
-        end
-        taken_o[c] <= taken_o[c] + DetCountWidth'(set_hold) + DetCountWidth'(set_birth);
+      end else if (mark_own) begin
+        held_bits_q[c] <= held_bits_q[c] | mark_bits;
+        taken_o[c]     <= taken_o[c] + 1'b1;
       end
     end
 
@@ -629,11 +676,18 @@ module ovf_gate_match
                                                      holder_q.distance, holder_q.slot));
   a_one_pointer_step: assert property (decide && decide_same && !step_full |=> pos_q == $past(pos_q) + 1'b1
                                        && slot_q == $past(slot_q));
+  a_displaced_step: assert property (decide && decide_displaced && !step_full
+                                     |=> slot_q == $past(holder_q.slot)
+                                     && pos_q == $past(holder_q.pos) + 1'b1);
+  a_holder_in_partition: assert property (decide && held_q |-> lower_q[holder_q.slot[SlotBits-1:0]]
+                                          && holder_q.slot <= last_q);
   a_list_sorted: assert property (go_same && same_word |-> key_lt(offer_q.key, next_offer.key));
   a_offer_stored: assert property (state_q == MatchDecide
                                    |-> 32'(offer_q.key.addr) < 32'(det_stored_i[client_q]));
   a_step_bound: assert property (32'(count_q) <= MaxProposals);
   a_birth_unheld: assert property (birth_i |-> !held_bits_q[birth_client][birth_addr]);
+  a_one_mark: assert property (!(birth_i && decide));
+  a_one_free_writer: assert property ($onehot0({give_back, list_ready_i, slot_reset_i, take_free}));
   a_free_not_holding: assert property ((free_q & holds_q) == '0);
   a_one_holder_port_use: assert property (!(hold_rd_now && wr_now));
   a_prefetch_free: assert property (prefetch_q != PrefetchNone |-> !free_q[prefetch_slot_q[SlotBits-1:0]]

@@ -482,7 +482,7 @@ module tb_gate #(
       if (expect_pos >= 0 && slot_matched[slot]) begin
         run_step(client, StepUpdate, slot, 1'b0, 1'b0, 1'b1, 0, rsp);
         check(rsp.det_index == 32'(det_stored_index[client][expect_pos]),
-              $sformatf("slot %0d took list index %0d, expected %0d", slot,
+              $sformatf("cycle %0d client %0d slot %0d took list index %0d, expected %0d", cycle, client, slot,
                         rsp.det_index, det_stored_index[client][expect_pos]));
         check(rsp.distance == f32(distance_of(slot, det_stored_index[client][expect_pos])),
               $sformatf("slot %0d match distance %h", slot, rsp.distance));
@@ -912,7 +912,10 @@ module tb_gate #(
     partition[1] = '{first: SlotWidth'(Tracks - 1), last: SlotWidth'(Tracks - 1), base: '0,
                      limit: '0};
     pulse_client_clear(1);
-    for (int s = 32; s < 64; s++) slot_valid[s] = 1'b0;
+    for (int s = 32; s < 64; s++) begin
+      slot_valid[s] = 1'b0;
+      pair_dist.delete(s);
+    end
     track_list[1].delete();
     scene_rescan();
     scene_ties();
