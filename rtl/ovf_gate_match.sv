@@ -130,10 +130,13 @@ module ovf_gate_match
   logic [Tracks-1:0] free_q;     // a fresh list waits to propose
   logic [Tracks-1:0] holds_q;
 
-  // Next free slot and its first list word, read while a chain runs
+  // Next free slot and its first list word, read while a chain runs, and
+  // the proposer's next list word
   prefetch_state_e   prefetch_q;
   logic [SlotWidth-1:0] prefetch_slot_q;
   ovf_list_word_t    prefetch_word_q;
+  prefetch_state_e   next_word_q;
+  ovf_list_word_t    next_word_q_data;
 
   // LOWEST FREE SLOT
   logic                free_found;
@@ -234,6 +237,11 @@ module ovf_gate_match
   logic prefetch_issue;
   ovf_list_word_t prefetch_word;
   logic bypass;
+  logic word_has_last;
+  logic next_word_issue;
+  logic next_word_now;       // the next word is at hand
+  logic next_word_soon;      // the next word arrives next cycle
+  ovf_list_word_t next_word;
 
   assign decide  = state_q == MatchDecide;
   assign go_same = decide && decide_same && !step_full;
@@ -249,6 +257,21 @@ module ovf_gate_match
   assign prefetch_issue = prefetch_q == PrefetchNone && free_ok
                        && state_q inside {MatchListWait, MatchPropose, MatchHoldWait};
 
+  // Only the last word of a list holds an entry marked last
+  always_comb begin
+    word_has_last = 1'b0;
+    for (int e = 0; e < WordEntries; e++) begin
+      word_has_last |= word_q[e].last;
+    end
+  end
+
+  assign next_word_issue = next_word_q == PrefetchNone && state_q == MatchHoldWait
+                        && !prefetch_issue && !word_has_last;
+  assign next_word       = (next_word_q == PrefetchReady) ? next_word_q_data : list_data_i;
+  assign next_word_now   = go_same && !same_word
+                        && next_word_q inside {PrefetchArrive, PrefetchReady};
+  assign next_word_soon  = go_same && !same_word && next_word_q == PrefetchIssued;
+
   // List reads: the next word of the proposer, a displaced holder's word or
   // the first word of the lowest free slot
   always_comb begin
@@ -263,7 +286,10 @@ module ovf_gate_match
       list_req_o  = 1'b1;
       list_slot_o = free_slot;
       list_word_o = '0;
-    end else if (go_same && !same_word) begin
+    end else if (next_word_issue) begin
+      list_req_o  = 1'b1;
+      list_word_o = ListWordWidth'((pos_q >> WordPosWidth) + 1'b1);
+    end else if (go_same && !same_word && next_word_q == PrefetchNone) begin
       list_req_o  = 1'b1;
     end else if (decide && decide_displaced && !step_full) begin
       list_req_o  = 1'b1;
@@ -292,6 +318,9 @@ module ovf_gate_match
     end else if (find_prefetched) begin
       hold_rd_now = 1'b1;
       read_offer  = prefetch_word[0];
+    end else if (next_word_now) begin
+      hold_rd_now = 1'b1;
+      read_offer  = next_word[0];
     end
   end
 
@@ -378,6 +407,8 @@ module ovf_gate_match
       prefetch_q      <= PrefetchNone;
       prefetch_slot_q <= '0;
       prefetch_word_q <= '0;
+      next_word_q      <= PrefetchNone;
+      next_word_q_data <= '0;
     end else begin
       // Holder data of a read two cycles back
       if (state_q == MatchHoldWait) begin
@@ -414,6 +445,24 @@ module ovf_gate_match
       endcase
       if (find_prefetched || find_issued || state_q == MatchEnd) begin
         prefetch_q <= PrefetchNone;
+      end
+
+      // Prefetch of the proposer's next word, dropped with its proposer
+      unique case (next_word_q)
+        PrefetchNone: begin
+          if (next_word_issue) begin
+            next_word_q <= PrefetchIssued;
+          end
+        end
+        PrefetchIssued: next_word_q <= PrefetchArrive;
+        PrefetchArrive: begin
+          next_word_q      <= PrefetchReady;
+          next_word_q_data <= list_data_i;
+        end
+        default: ;
+      endcase
+      if ((decide && !(go_same && same_word)) || state_q == MatchEnd) begin
+        next_word_q <= PrefetchNone;
       end
 
       unique case (state_q)
@@ -468,7 +517,16 @@ module ovf_gate_match
             state_q <= MatchEnd;
           end else if (decide_same) begin
             pos_q   <= next_pos;
-            state_q <= same_word ? MatchHoldWait : MatchListWait;
+            if (same_word) begin
+              state_q <= MatchHoldWait;
+            end else if (next_word_now) begin
+              word_q  <= next_word;
+              state_q <= MatchHoldWait;
+            end else if (next_word_soon) begin
+              state_q <= MatchPropose;
+            end else begin
+              state_q <= MatchListWait;
+            end
           end else if (decide_displaced) begin
             slot_q  <= holder_q.slot;
             pos_q   <= holder_next_pos;
@@ -690,6 +748,8 @@ module ovf_gate_match
   a_one_free_writer: assert property ($onehot0({give_back, list_ready_i, slot_reset_i, take_free}));
   a_free_not_holding: assert property ((free_q & holds_q) == '0);
   a_one_holder_port_use: assert property (!(hold_rd_now && wr_now));
+  a_one_list_read: assert property (!(prefetch_issue && next_word_issue));
+  a_next_word_of_proposer: assert property (next_word_now |-> next_word[0].key.addr != offer_q.key.addr);
   a_prefetch_free: assert property (prefetch_q != PrefetchNone |-> !free_q[prefetch_slot_q[SlotBits-1:0]]
                                     && !holds_q[prefetch_slot_q[SlotBits-1:0]]);
 `endif
