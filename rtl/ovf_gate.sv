@@ -209,7 +209,7 @@ module ovf_gate
   logic                     match_more;
   logic                     match_rescan;
   logic [SlotWidth-1:0]     match_rescan_slot;
-  logic [6:0]               match_proposals;
+  logic [ProposalWidth-1:0] match_proposals;
   logic                     match_list_req;
   logic [SlotWidth-1:0]     match_list_slot;
   logic [ListWordWidth-1:0] match_list_word;

@@ -24,7 +24,7 @@ module ovf_gate_match
   output logic                                more_o,
   output logic                                rescan_o,
   output logic [               SlotWidth-1:0] rescan_slot_o,
-  output logic [$clog2(MaxProposals + 1)-1:0] proposals_o,
+  output logic [           ProposalWidth-1:0] proposals_o,
 
   // Slot events of the other steps
   input  logic                                slot_reset_i,
@@ -62,7 +62,7 @@ module ovf_gate_match
   localparam int unsigned ClientBits  = (Clients > 1) ? $clog2(Clients) : 1;
   localparam int unsigned SlotBits    = $clog2(Tracks);
   localparam int unsigned HolderWidth = $bits(ovf_holder_t);
-  localparam int unsigned CountWidth  = $clog2(MaxProposals + 1);
+  localparam int unsigned CountWidth  = ProposalWidth;
 
   typedef enum logic [1:0] {
     PrefetchNone,

@@ -38,6 +38,7 @@ package ovf_pkg;
   localparam int unsigned LaneWidth     = 3;
   localparam int unsigned AddrWidth     = 64;   // internal byte addresses
   localparam int unsigned StepCycleWidth = 16;
+  localparam int unsigned ProposalWidth = 7;    // 0 to 64 proposals of an ASSOC step
   localparam int unsigned CounterWidth  = 32;
 
   localparam int unsigned FencesPerClient = MaxDetections / 32;
@@ -375,7 +376,7 @@ package ovf_pkg;
     logic                      assoc_more;  // ASSOC: free tracks are left
     logic                      rescan;      // ASSOC: a truncated list ran out
     logic [SlotWidth-1:0]      rescan_slot;
-    logic [6:0]                proposals;   // ASSOC: proposals made in the step
+    logic [ProposalWidth-1:0]  proposals;   // ASSOC: proposals made in the step
     logic                      deleted;     // UPDATE: the track was deleted
   } ovf_step_rsp_t;
 
@@ -385,7 +386,7 @@ package ovf_pkg;
     logic                 more;        // GATE: window continues, ASSOC: free tracks left
     logic                 rescan;      // ASSOC
     logic [SlotWidth-1:0] slot;        // ASSOC: track whose list ran out
-    logic [6:0]           proposals;   // ASSOC
+    logic [ProposalWidth-1:0] proposals;   // ASSOC
     logic [31:0]          det_index;   // UPDATE: list index of the match, BIRTH: of the detection
     f32_t                 distance;    // UPDATE: squared distance of the match
   } ovf_gate_rsp_t;

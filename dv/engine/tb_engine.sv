@@ -595,7 +595,7 @@ module tb_engine;
         "chkassoc": begin
           code = $fscanf(fd, "%d", a);
           checks++;
-          if (last_rsp.proposals != 7'(a)) begin
+          if (last_rsp.proposals != ProposalWidth'(a)) begin
             fail("ASSOC response");
           end
         end
@@ -636,7 +636,7 @@ module tb_engine;
           next_gate_rsp.distance = b;
           next_gate_rsp.more = c[0];
           next_gate_rsp.rescan = d[0];
-          next_gate_rsp.proposals = 7'(e);
+          next_gate_rsp.proposals = ProposalWidth'(e);
         end
         "birth": begin
           code = $fscanf(fd, "%h %h %h %d", a, b, c, d);

@@ -422,7 +422,7 @@ module tb_gate #(
       run_step(client, StepAssoc, int'(partition[client].first), 1'b0, 1'b0, 1'b0, 0, rsp);
       steps++;
       proposals += int'(rsp.proposals);
-      check(rsp.proposals <= 7'(ovf_gate_pkg::MaxProposals), "ASSOC step over its proposal limit");
+      check(rsp.proposals <= ProposalWidth'(ovf_gate_pkg::MaxProposals), "ASSOC step over its proposal limit");
       if (rsp.rescan) begin
         automatic int slot = int'(rsp.slot);
         automatic int batches_before = batches_seen;
