@@ -523,6 +523,7 @@ ASSOC      up to 64 offers of the client's association, in the order
 UPDATE     one track
 BIRTH      one detection
 ========== ==========================================================
+
 The scheduler uses deficit round robin counted in engine cycles. On its turn a
 client gains ``WEIGHT * QUANTUM`` cycles and runs steps while its deficit is
 positive. The cycles of a step are subtracted when it ends. A client with no
