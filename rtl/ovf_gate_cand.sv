@@ -27,6 +27,7 @@ module ovf_gate_cand
 );
 
   ovf_key_t [ListSize-1:0]   entry_q;
+  ovf_key_t [ListWords-1:0][WordEntries-1:0] entry_words;   // the same entries by word
   logic [ListCountWidth-1:0] count_q;
   logic                      truncated_q;
 
@@ -36,7 +37,8 @@ module ovf_gate_cand
   logic [ListSize-1:0] stays;
   logic                full;
 
-  assign full = count_q == ListCountWidth'(ListSize);
+  assign full        = count_q == ListCountWidth'(ListSize);
+  assign entry_words = entry_q;
 
   for (genvar e = 0; e < ListSize; e++) begin : g_stays
     assign stays[e] = (ListCountWidth'(e) < count_q) && !key_lt(key_i, entry_q[e]);
@@ -54,8 +56,10 @@ module ovf_gate_cand
       count_q     <= restore_count_i;
       truncated_q <= restore_truncated_i;
     end else if (load_i) begin
-      for (int w = 0; w < WordEntries; w++) begin
-        entry_q[WordEntries*load_index_i+w] <= load_word_i[w].key;
+      for (int e = 0; e < ListSize; e++) begin
+        if (ListWordWidth'(e / WordEntries) == load_index_i) begin
+          entry_q[e] <= load_word_i[e % WordEntries].key;
+        end
       end
     end else if (insert_i) begin
       if (full) begin
@@ -77,7 +81,7 @@ module ovf_gate_cand
 
     assign index = ListCountWidth'(WordEntries * word_index_i + w);
     assign word_o[w] = '{
-      key:       entry_q[index[ListPosWidth-1:0]],
+      key:       entry_words[word_index_i][w],
       last:      index + 1'b1 == count_q,
       truncated: truncated_q && (index + 1'b1 == count_q)
     };
