@@ -750,6 +750,28 @@ module tb_gate #(
           $sformatf("the chain took %0d ASSOC steps", steps));
   endtask
 
+  // A detection held in one frame is contested by another slot in the
+  // next. The old holder entry stays in the store but counts no more.
+  task automatic scene_held_again();
+    int steps;
+    new_scene();
+    for (int d = 0; d < 16; d++) det_range[0].push_back(10.0 + 0.25 * d);
+    set_track(0, 40, 9.5, 14.5, 0, 0);
+    set_track(0, 41, 9.5, 14.5, 0, 0);
+    pair_dist[40][12] = 0.5;
+    run_scene(steps);
+    check(expect_det_of_slot[40] == 12 && expect_det_of_slot[41] == -1,
+          "reference of the first frame");
+    pair_dist[40][12] = 20.0;
+    pair_dist[41][12] = 2.0;
+    run_scene(steps);
+    check(expect_det_of_slot[40] == -1 && expect_det_of_slot[41] == 12,
+          "reference of the second frame");
+    repeat (3) @(posedge clk);
+    check(birth_next_valid[0] && birth_next[0] == DetWidth'(0),
+          $sformatf("birth candidate %0d after the second frame", birth_next[0]));
+  endtask
+
   int random_steps;
   int random_rescans;
 
@@ -922,6 +944,7 @@ module tb_gate #(
     scene_list_size();
     scene_edges();
     scene_chain();
+    scene_held_again();
     random_steps   = 0;
     random_rescans = 0;
     for (int i = 0; i < 24; i++) scene_random();
