@@ -25,7 +25,7 @@ module ovf_ucode_rom
       StepSetup: entry_o = PcWidth'(0);
       StepPredict: entry_o = PcWidth'(53);
       StepGate: entry_o = PcWidth'(267);
-      StepPick: entry_o = PcWidth'(331);
+      StepAssoc: entry_o = PcWidth'(331);
       StepUpdate: entry_o = PcWidth'(332);
       StepBirth: entry_o = PcWidth'(471);
       default: entry_o = '0;
