@@ -25,7 +25,7 @@ module tb_frame;
   localparam int CyclesSetup = 20;
   localparam int CyclesPredict = 50;
   localparam int CyclesGate = 30;
-  localparam int CyclesPick = 5;
+  localparam int CyclesAssoc = 5;
   localparam int CyclesUpdate = 40;
   localparam int CyclesBirth = 25;
 
@@ -82,9 +82,9 @@ module tb_frame;
   logic            [   TrackCount-1:0] slot_npd;
   logic            [   TrackCount-1:0] slot_below_rmin;
   logic                                assoc_start;
-  logic            [     DetWidth-1:0] birth_cursor;
   logic                                birth_next_valid;
   logic            [     DetWidth-1:0] birth_next;
+  logic            [DetCountWidth-1:0] det_taken;
   logic                                free_valid;
   logic            [    SlotWidth-1:0] free_slot;
   logic                                out_start;
@@ -150,9 +150,9 @@ module tb_frame;
     .slot_npd_i        (slot_npd),
     .slot_below_rmin_i (slot_below_rmin),
     .assoc_start_o     (assoc_start),
-    .birth_cursor_o    (birth_cursor),
     .birth_next_valid_i(birth_next_valid),
     .birth_next_i      (birth_next),
+    .det_taken_i       (det_taken),
     .free_valid_i      (free_valid),
     .free_slot_i       (free_slot),
     .out_start_o       (out_start),
@@ -346,15 +346,16 @@ module tb_frame;
   end
 
   // ENGINE, GATE AND TRACK STAND-INS
-  // Per slot: flags of PREDICT, GATE steps per round, first-round hit, and
-  // the detection taken in the first round's PICK (-1 for none).
+  // Per slot: flags of PREDICT, GATE steps of the window scan and of each
+  // rescan, and the squared distance of every passing pair (-1 where the
+  // pair fails the gate). Pairs use buffer addresses.
   logic npd_cfg   [TrackCount];
   logic below_cfg [TrackCount];
   int   gate_steps_cfg [TrackCount];
-  logic hit_cfg   [TrackCount];
-  int   match_cfg [TrackCount];
-  logic hit2_cfg  [TrackCount];   // second round
-  int   match2_cfg [TrackCount];
+  int   rescan_steps_cfg [TrackCount];
+  int   pair_dist [TrackCount][MaxDetections];
+  int   list_cap;     // entries a candidate list holds before it is truncated
+  int   assoc_limit;  // proposals of one ASSOC step
   int   step_delay;
   logic grant_at_once;  // grant in the cycle after the request, as an idle engine does
   int   grant_draw;
@@ -365,6 +366,7 @@ module tb_frame;
     int        slot;
     int        det;
     logic      first;
+    logic      rescan;
     logic      matched;
   } step_log_t;
 
@@ -374,8 +376,6 @@ module tb_frame;
   int            engine_left;
   ovf_step_req_t engine_step;
   int            gate_count;
-  int            first_round;
-  logic          det_matched     [MaxDetections];
   int            pending_records;  // queued, not started
   logic          writer_busy;  // one record on the bus
   int            writer_gap;
@@ -389,15 +389,134 @@ module tb_frame;
   int            step_ask_cycle  [            $];
   logic          step_valid_q;
 
+  // Matching state of the gate stand-in, reset by assoc_start
+  int   pair_order   [TrackCount][MaxDetections];  // detections by (distance, address)
+  int   pair_count   [TrackCount];
+  int   offered      [TrackCount];  // entries of the order offered so far
+  int   loaded       [TrackCount];  // entries brought in by the scan and its rescans
+  logic gated        [TrackCount];
+  int   held_det     [TrackCount];
+  int   holder       [MaxDetections];
+  logic born_seen    [MaxDetections];
+  logic born_mark_q  [2];
+  int   born_det_q   [2];
+  int   resume_slot;
+  logic rescan_wait;  // an ASSOC response named a slot for its rescan
+  int   rescan_wait_slot;
+  logic rescan_open;  // the named slot's rescan has started
+  logic assoc_open;   // no ASSOC response with no free track yet
+  logic assoc_seen;   // the frame has run an ASSOC step
+  int   assoc_proposals;
+
   function automatic int step_cycles(ovf_step_e kind);
     case (kind)
       StepSetup:   return CyclesSetup;
       StepPredict: return CyclesPredict;
       StepGate:    return CyclesGate;
-      StepPick:    return CyclesPick;
+      StepAssoc:   return CyclesAssoc;
       StepUpdate:  return CyclesUpdate;
       default:     return CyclesBirth;
     endcase
+  endfunction
+
+  // Candidate list of a slot after its window scan, in the order its
+  // offers are made
+  function automatic void build_list(int s);
+    int count;
+    count = 0;
+    for (int d = 0; d < int'(det_stored); d++) begin
+      if (pair_dist[s][d] >= 0) begin
+        int k;
+        k = count;
+        while (k > 0 && pair_dist[s][pair_order[s][k-1]] > pair_dist[s][d]) begin
+          pair_order[s][k] = pair_order[s][k-1];
+          k--;
+        end
+        pair_order[s][k] = d;
+        count++;
+      end
+    end
+    pair_count[s] = count;
+    offered[s]    = 0;
+    loaded[s]     = (count < list_cap) ? count : list_cap;
+    held_det[s]   = -1;
+    gated[s]      = 1'b1;
+  endfunction
+
+  function automatic logic track_free(int s);
+    return gated[s] && held_det[s] < 0 && offered[s] < pair_count[s];
+  endfunction
+
+  // A detection keeps the smaller of (distance, slot)
+  function automatic logic wins(int s, int h, int d);
+    return pair_dist[s][d] < pair_dist[h][d] || (pair_dist[s][d] == pair_dist[h][d] && s < h);
+  endfunction
+
+  // One ASSOC step: offers from free tracks until none is left, the step is
+  // full, or a truncated list runs out and needs its rescan
+  function automatic ovf_step_rsp_t assoc_step();
+    ovf_step_rsp_t rsp;
+    int            proposals;
+    rsp       = '0;
+    proposals = 0;
+    while (proposals < assoc_limit) begin
+      int s;
+      int d;
+      s = -1;
+      if (resume_slot >= 0 && track_free(resume_slot)) begin
+        s = resume_slot;
+      end else begin
+        for (int t = LastSlot; t >= FirstSlot; t--) if (track_free(t)) s = t;
+      end
+      resume_slot = -1;
+      if (s < 0) break;
+      if (offered[s] == loaded[s]) begin
+        rsp.rescan       = 1'b1;
+        rsp.rescan_slot  = SlotWidth'(s);
+        rescan_wait      = 1'b1;
+        rescan_wait_slot = s;
+        rescan_open      = 1'b0;
+        resume_slot      = s;
+        break;
+      end
+      d = pair_order[s][offered[s]];
+      offered[s]++;
+      proposals++;
+      if (holder[d] < 0) begin
+        holder[d]   = s;
+        held_det[s] = d;
+      end else if (wins(s, holder[d], d)) begin
+        held_det[holder[d]] = -1;
+        resume_slot         = holder[d];
+        holder[d]           = s;
+        held_det[s]         = d;
+      end else begin
+        resume_slot = s;
+      end
+    end
+    for (int t = FirstSlot; t <= LastSlot; t++) if (track_free(t)) rsp.assoc_more = 1'b1;
+    rsp.proposals = ProposalWidth'(proposals);
+    assoc_proposals += proposals;
+    return rsp;
+  endfunction
+
+  function automatic void clear_matching();
+    for (int s = 0; s < TrackCount; s++) begin
+      gated[s]    = 1'b0;
+      held_det[s] = -1;
+      pair_count[s] = 0;
+      offered[s]  = 0;
+      loaded[s]   = 0;
+    end
+    for (int d = 0; d < MaxDetections; d++) begin
+      holder[d]    = -1;
+      born_seen[d] = 1'b0;
+    end
+    resume_slot = -1;
+    rescan_wait = 1'b0;
+    rescan_open = 1'b0;
+    assoc_open  = 1'b1;
+    assoc_seen  = 1'b0;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -413,7 +532,6 @@ module tb_frame;
       slot_npd        <= '0;
       slot_below_rmin <= '0;
       gate_count      <= 0;
-      first_round     <= -1;
       pending_records <= 0;
       writer_busy     <= 1'b0;
       writer_gap      <= 0;
@@ -424,7 +542,10 @@ module tb_frame;
       births          <= '0;
       client_clears   <= 0;
       out_starts      <= 0;
-      for (int d = 0; d < MaxDetections; d++) det_matched[d] <= 1'b0;
+      born_mark_q[0]  <= 1'b0;
+      born_mark_q[1]  <= 1'b0;
+      clear_matching();
+      assoc_open      = 1'b0;
     end else begin
       step_grant <= 1'b0;
       step_done  <= 1'b0;
@@ -441,10 +562,35 @@ module tb_frame;
         entry.slot    = int'(step_req.slot);
         entry.det     = int'(step_req.det);
         entry.first   = step_req.first;
+        entry.rescan  = step_req.rescan;
         entry.matched = step_req.matched;
         step_log.push_back(entry);
         step_start_cycle.push_back(cycle);
         if (step_req.client != ClientWidth'(ThisClient)) fail("step of another client");
+        case (step_req.kind)
+          StepGate: begin
+            if (!step_req.rescan && assoc_seen) fail("window scan GATE step after an ASSOC step");
+            if (step_req.rescan && !rescan_wait) fail("rescan GATE step that no ASSOC step asked for");
+            if (step_req.rescan && rescan_wait && int'(step_req.slot) != rescan_wait_slot) begin
+              fail($sformatf("rescan GATE step of slot %0d, the ASSOC response named %0d",
+                             step_req.slot, rescan_wait_slot));
+            end
+            if (step_req.rescan && rescan_wait && step_req.first == rescan_open) begin
+              fail("rescan GATE step with the wrong first bit");
+            end
+            if (step_req.rescan) rescan_open = 1'b1;
+          end
+          StepAssoc: begin
+            if (rescan_wait) fail("ASSOC step before the rescan it asked for");
+            if (!assoc_open) fail("ASSOC step after the gate unit reported no free track");
+            if (step_req.first || step_req.rescan) fail("ASSOC step with GATE flags");
+            assoc_seen = 1'b1;
+          end
+          StepUpdate: begin
+            if (assoc_open || rescan_wait) fail("UPDATE step before the ASSOC steps ended");
+          end
+          default: ;
+        endcase
       end else if (engine_busy && !step_grant) begin
         if (engine_left > 0) begin
           engine_left <= engine_left - 1;
@@ -466,33 +612,27 @@ module tb_frame;
             end
             StepGate: begin
               int steps;
-              if (first_round < 0) first_round <= int'(engine_step.round);
-              steps = (first_round < 0 || int'(engine_step.round) == first_round)
-                    ? gate_steps_cfg[s] : 1;
+              steps = engine_step.rescan ? rescan_steps_cfg[s] : gate_steps_cfg[s];
               if (engine_step.first) gate_count <= 1;
               else gate_count <= gate_count + 1;
               if ((engine_step.first ? 1 : gate_count + 1) < steps) begin
                 step_rsp.gate_more <= 1'b1;
+              end else if (engine_step.rescan) begin
+                loaded[s]   = (loaded[s] + list_cap < pair_count[s]) ? loaded[s] + list_cap
+                                                                     : pair_count[s];
+                rescan_wait = 1'b0;
+                rescan_open = 1'b0;
               end else begin
-                logic hit;
-                if (first_round < 0 || int'(engine_step.round) == first_round) hit = hit_cfg[s];
-                else if (int'(engine_step.round) == first_round + 1) hit = hit2_cfg[s];
-                else hit = 1'b0;
-                step_rsp.gate_hit <= hit;
-                slot_live[s]      <= hit;
+                build_list(s);
               end
             end
-            StepPick: begin
-              int det;
-              det = -1;
-              if (int'(engine_step.round) == first_round) det = match_cfg[s];
-              if (int'(engine_step.round) == first_round + 1) det = match2_cfg[s];
-              if (det >= 0) begin
-                step_rsp.matched <= 1'b1;
-                slot_matched[s]  <= 1'b1;
-                slot_live[s]     <= 1'b0;
-                det_matched[det] <= 1'b1;
-              end
+            StepAssoc: begin
+              ovf_step_rsp_t rsp;
+              rsp = assoc_step();
+              rsp.cycles = StepCycleWidth'(CyclesAssoc);
+              step_rsp <= rsp;
+              assoc_open = rsp.assoc_more;
+              for (int t = FirstSlot; t <= LastSlot; t++) slot_matched[t] <= held_det[t] >= 0;
             end
             StepUpdate: begin
               if (engine_step.npd) begin
@@ -515,11 +655,18 @@ module tb_frame;
         end
       end
 
-      // Association starts with no matched bits
+      // A born detection is marked at its grant and leaves the birth
+      // candidate two cycles later
+      born_mark_q[0] <= step_grant && engine_step.kind == StepBirth;
+      born_det_q[0]  <= int'(engine_step.det);
+      born_mark_q[1] <= born_mark_q[0];
+      born_det_q[1]  <= born_det_q[0];
+      if (born_mark_q[1]) born_seen[born_det_q[1]] = 1'b1;
+
+      // Association starts with no holders
       if (assoc_start) begin
         slot_matched <= '0;
-        first_round  <= -1;
-        for (int d = 0; d < MaxDetections; d++) det_matched[d] <= 1'b0;
+        clear_matching();
       end
 
       // Output writer: one record on the bus at a time, a short gap between
@@ -571,7 +718,7 @@ module tb_frame;
   assign out_error      = 1'b0;
   assign out_overflow   = 1'b0;
 
-  // Lowest free slot and lowest unmatched stored detection at the cursor
+  // Lowest free slot, and lowest stored detection neither held nor born
   always_comb begin
     free_valid = 1'b0;
     free_slot  = '0;
@@ -583,10 +730,15 @@ module tb_frame;
     end
     birth_next_valid = 1'b0;
     birth_next       = '0;
+    det_taken        = '0;
     for (int d = MaxDetections - 1; d >= 0; d--) begin
-      if (d < int'(det_stored) && d >= int'(birth_cursor) && !det_matched[d]) begin
-        birth_next_valid = 1'b1;
-        birth_next       = DetWidth'(d);
+      if (d < int'(det_stored)) begin
+        if (holder[d] >= 0 || born_seen[d]) begin
+          det_taken = det_taken + 1'b1;
+        end else begin
+          birth_next_valid = 1'b1;
+          birth_next       = DetWidth'(d);
+        end
       end
     end
   end
@@ -784,12 +936,13 @@ module tb_frame;
     for (int s = 0; s < TrackCount; s++) begin
       npd_cfg[s]        = 1'b0;
       below_cfg[s]      = 1'b0;
-      gate_steps_cfg[s] = 1;
-      hit_cfg[s]        = 1'b0;
-      match_cfg[s]      = -1;
-      hit2_cfg[s]       = 1'b0;
-      match2_cfg[s]     = -1;
+      gate_steps_cfg[s]   = 1;
+      rescan_steps_cfg[s] = 1;
+      for (int d = 0; d < MaxDetections; d++) pair_dist[s][d] = -1;
     end
+    list_cap        = 32;
+    assoc_limit     = 64;
+    assoc_proposals = 0;
     desc_queue.delete();
     compl_log.delete();
     compl_cycle.delete();
@@ -826,6 +979,7 @@ module tb_frame;
     name =
         $sformatf("%s %0d", entry.kind.name(), (entry.kind == StepBirth) ? entry.det : entry.slot);
     if (entry.kind == StepGate && !entry.first) name = {name, "+"};
+    if (entry.kind == StepGate && entry.rescan) name = {name, " rescan"};
     return name;
   endfunction
 
@@ -845,7 +999,7 @@ module tb_frame;
 
   // One frame through every pass. Slots 33, 36 and 40 hold tracks. Slot 33
   // needs two GATE steps and takes detection 1, slot 36 takes detection 3,
-  // slot 40 has no passing pair. Detection 2 of six is rejected, so the
+  // slot 40 has no passing pair, and one ASSOC step settles both. Detection 2 of six is rejected, so the
   // stored ones are 0 1 3 4 5 at buffer addresses 0 to 4 and the buffer
   // addresses 0, 2 and 4 are born into the lowest free slots 32, 34, 35.
   task automatic test_normal_frame();
@@ -853,10 +1007,8 @@ module tb_frame;
     reset_bench();
     preset_tracks('{33, 36, 40});
     gate_steps_cfg[33] = 2;
-    hit_cfg[33] = 1'b1;
-    hit_cfg[36] = 1'b1;
-    match_cfg[33] = 1;
-    match_cfg[36] = 3;
+    pair_dist[33][1] = 2;
+    pair_dist[36][3] = 1;
     base_desc(11, 64'h0001_2000, 6, 64'h0001_8000, 16, 0);
     write_desc(64'h0001_0040);
     write_dets(64'h0001_2000, 6, 2);
@@ -871,8 +1023,7 @@ module tb_frame;
         "StepGate 33+",
         "StepGate 36",
         "StepGate 40",
-        "StepPick 33",
-        "StepPick 36",
+        "StepAssoc 32",
         "StepUpdate 33",
         "StepUpdate 36",
         "StepUpdate 40",
@@ -889,7 +1040,7 @@ module tb_frame;
       ovf_compl_t c;
       int charge;
       c = compl_log[0];
-      charge = CyclesSetup + 3 * CyclesPredict + 4 * CyclesGate + 2 * CyclesPick
+      charge = CyclesSetup + 3 * CyclesPredict + 4 * CyclesGate + CyclesAssoc
              + 3 * CyclesUpdate + 3 * CyclesBirth;
       if (c.rejected != 16'd1 || c.records != 16'd6 || c.births != 16'd3
           || c.births_dropped != 16'd0 || c.charge != 32'(charge) || c.det_read_error) begin
@@ -903,59 +1054,136 @@ module tb_frame;
              charge
              ));
       end
-      if (step_log[10].matched != 1'b1 || step_log[12].matched != 1'b0) begin
+      if (step_log[9].matched != 1'b1 || step_log[10].matched != 1'b1
+          || step_log[11].matched != 1'b0) begin
         fail("normal frame: UPDATE steps carry the wrong match bits");
       end
     end
   endtask
 
-  // Two association rounds. Slot 40 loses detection 1 to slot 33 in the
-  // first round and takes detection 3 in the second. No live track is left
-  // after that, so no third round runs.
-  task automatic test_two_rounds();
+  // A contested detection over several ASSOC steps of one proposal each.
+  // Slot 33 holds detection 1 until slot 40, nearer, takes it, then moves on
+  // to detection 3. The third response reports no free track, so no fourth
+  // ASSOC step runs.
+  task automatic test_contested();
     string expected[$];
     reset_bench();
     preset_tracks('{33, 40});
-    hit_cfg[33]    = 1'b1;
-    hit_cfg[40]    = 1'b1;
-    match_cfg[33]  = 1;
-    hit2_cfg[40]   = 1'b1;
-    match2_cfg[40] = 3;
+    pair_dist[33][1] = 4;
+    pair_dist[33][3] = 6;
+    pair_dist[40][1] = 2;
+    assoc_limit      = 1;
     base_desc(15, 64'h0001_2000, 4, 64'h0001_8000, 16, 0);
     write_desc(64'h0001_0000);
     write_dets(64'h0001_2000, 4, -1);
     push_desc(64'h0001_0000, default_params());
-    wait_completions(1, 5_000, "two rounds");
+    wait_completions(1, 5_000, "contested");
     expected = '{
         "StepSetup 0",
         "StepPredict 33",
         "StepPredict 40",
         "StepGate 33",
         "StepGate 40",
-        "StepPick 33",
-        "StepPick 40",
-        "StepGate 40",
-        "StepPick 40",
+        "StepAssoc 32",
+        "StepAssoc 32",
+        "StepAssoc 32",
         "StepUpdate 33",
         "StepUpdate 40",
         "StepBirth 0",
         "StepBirth 2"
     };
-    check_steps("two rounds", expected, 0);
+    check_steps("contested", expected, 0);
     if (step_log.size() != expected.size()) begin
-      fail($sformatf("two rounds: %0d steps, expected %0d", step_log.size(), expected.size()));
-    end else if (!step_log[9].matched || !step_log[10].matched) begin
-      fail("two rounds: UPDATE steps without their match");
-    end else if (step_log[7].first != 1'b1) begin
-      fail("two rounds: second-round GATE not marked first");
+      fail($sformatf("contested: %0d steps, expected %0d", step_log.size(), expected.size()));
+    end else if (!step_log[8].matched || !step_log[9].matched) begin
+      fail("contested: UPDATE steps without their match");
     end
-    expect_compl("two rounds", 0, 15, StatusOk);
+    if (held_det[33] != 3 || held_det[40] != 1 || assoc_proposals != 3) begin
+      fail($sformatf("contested: slots 33 and 40 hold %0d and %0d after %0d proposals", held_det[33],
+                     held_det[40], assoc_proposals));
+    end
+    expect_compl("contested", 0, 15, StatusOk);
     if (compl_log.size() > 0 && (compl_log[0].records != 16'd4 || compl_log[0].births != 16'd2)) begin
       fail($sformatf(
-           "two rounds: records %0d births %0d, expected 4 2",
+           "contested: records %0d births %0d, expected 4 2",
            compl_log[0].records,
            compl_log[0].births
            ));
+    end
+  endtask
+
+  // Candidate lists cut to one entry run out in ASSOC steps.
+  // Slot 34 loses detection 0 to slot 35 and asks for its rescan, which takes
+  // two GATE steps, then loses detection 1 to slot 36 and has no pair left.
+  // Slot 38 loses detection 1 too and asks for its own rescan, which finds
+  // detection 2. Detections 3 and 4 are born.
+  task automatic test_assoc_rescan();
+    string expected[$];
+    reset_bench();
+    preset_tracks('{34, 35, 36, 38});
+    list_cap              = 1;
+    rescan_steps_cfg[34]  = 2;
+    pair_dist[34][0]      = 4;
+    pair_dist[34][1]      = 6;
+    pair_dist[35][0]      = 1;
+    pair_dist[36][1]      = 1;
+    pair_dist[38][1]      = 2;
+    pair_dist[38][2]      = 3;
+    grant_at_once         = 1'b1;
+    step_delay            = 20;
+    base_desc(17, 64'h0001_2000, 5, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 5, -1);
+    push_desc(64'h0001_0000, default_params());
+    wait_completions(1, 5_000, "ASSOC rescan");
+    expected = '{
+        "StepSetup 0",
+        "StepPredict 34",
+        "StepPredict 35",
+        "StepPredict 36",
+        "StepPredict 38",
+        "StepGate 34",
+        "StepGate 35",
+        "StepGate 36",
+        "StepGate 38",
+        "StepAssoc 32",
+        "StepGate 34 rescan",
+        "StepGate 34+ rescan",
+        "StepAssoc 32",
+        "StepGate 38 rescan",
+        "StepAssoc 32",
+        "StepUpdate 34",
+        "StepUpdate 35",
+        "StepUpdate 36",
+        "StepUpdate 38",
+        "StepBirth 3",
+        "StepBirth 4"
+    };
+    check_steps("ASSOC rescan", expected, 0);
+    if (step_log.size() != expected.size()) begin
+      fail($sformatf("ASSOC rescan: %0d steps, expected %0d", step_log.size(), expected.size()));
+    end else begin
+      if (step_log[15].matched || !step_log[16].matched || !step_log[17].matched
+          || !step_log[18].matched) begin
+        fail("ASSOC rescan: UPDATE steps carry the wrong match bits");
+      end
+      check_gaps("ASSOC rescan", expected.size());
+    end
+    if (held_det[34] != -1 || held_det[35] != 0 || held_det[36] != 1 || held_det[38] != 2) begin
+      fail($sformatf("ASSOC rescan: slots 34 35 36 38 hold %0d %0d %0d %0d, expected -1 0 1 2",
+                     held_det[34], held_det[35], held_det[36], held_det[38]));
+    end
+    expect_compl("ASSOC rescan", 0, 17, StatusOk);
+    if (compl_log.size() > 0) begin
+      int charge;
+      charge = CyclesSetup + 4 * CyclesPredict + 7 * CyclesGate + 3 * CyclesAssoc
+             + 4 * CyclesUpdate + 2 * CyclesBirth;
+      if (compl_log[0].records != 16'd6 || compl_log[0].births != 16'd2
+          || compl_log[0].births_dropped != 16'd0 || compl_log[0].charge != 32'(charge)) begin
+        fail($sformatf("ASSOC rescan: records %0d births %0d dropped %0d charge %0d, expected 6 2 0 %0d",
+                       compl_log[0].records, compl_log[0].births, compl_log[0].births_dropped,
+                       compl_log[0].charge, charge));
+      end
     end
   endtask
 
@@ -1193,7 +1421,7 @@ module tb_frame;
     expect_compl("partition fault", 0, 41, StatusPartFault);
     if (client_clears != 1) fail("partition fault: tracks not cleared");
     foreach (step_log[i]) begin
-      if (step_log[i].kind inside {StepPick, StepUpdate, StepBirth}) begin
+      if (step_log[i].kind inside {StepAssoc, StepUpdate, StepBirth}) begin
         fail("partition fault: steps ran after the fault");
         break;
       end
@@ -1213,9 +1441,9 @@ module tb_frame;
     preset_tracks('{32, 33, 34, 35, 36, 37, 38, 39});
     drain_cycles = 80;
     room_limit   = 3;
-    // SETUP, eight PREDICT and eight GATE steps make 660 cycles, so the
-    // fourth UPDATE passes the budget
-    base_desc(33, 64'h0001_2000, 4, 64'h0001_8000, 16, 660 + 3 * CyclesUpdate);
+    // SETUP, eight PREDICT, eight GATE steps and the ASSOC step make 665
+    // cycles, so the fourth UPDATE passes the budget
+    base_desc(33, 64'h0001_2000, 4, 64'h0001_8000, 16, 665 + 3 * CyclesUpdate);
     write_desc(64'h0001_0000);
     write_dets(64'h0001_2000, 4, -1);
     push_desc(64'h0001_0000, default_params());
@@ -1237,7 +1465,7 @@ module tb_frame;
     end
     if (compl_log.size() > 1) begin
       int starts_first;
-      if (compl_log[0].charge != 32'(660 + 4 * CyclesUpdate)) begin
+      if (compl_log[0].charge != 32'(665 + 4 * CyclesUpdate)) begin
         fail($sformatf("budget in update: charge %0d", compl_log[0].charge));
       end
       starts_first = 0;
@@ -1451,22 +1679,52 @@ module tb_frame;
   localparam int StepGapCycles = 1;
   localparam int PassGapCycles = 7;
 
-  task automatic test_step_gaps();
-    string expected[$];
+  // Gaps of every step after the first, against the same-pass and
+  // pass-change limits
+  task automatic check_gaps(string name, int count);
     string pass_gaps;
     int    widest;
+    if (step_ask_cycle.size() != count || step_done_cycle.size() != count) begin
+      fail($sformatf("%s: %0d requests, %0d ends", name, step_ask_cycle.size(),
+                     step_done_cycle.size()));
+      return;
+    end
+    widest = 0;
+    for (int i = 1; i < count; i++) begin
+      int    gap;
+      logic  same_pass;
+      string step;
+      gap = step_ask_cycle[i] - step_done_cycle[i-1] - 1;
+      same_pass = step_log[i-1].kind == StepSetup
+               || (step_log[i].kind == step_log[i-1].kind
+                   && (step_log[i].kind == StepBirth || step_log[i].slot >= step_log[i-1].slot));
+      step = step_name(step_log[i]);
+      if (same_pass && gap > StepGapCycles) begin
+        fail($sformatf("%s: %0d idle cycles before %s in a pass", name, gap, step));
+      end else if (gap > PassGapCycles) begin
+        fail($sformatf("%s: %0d idle cycles before %s at a pass change", name, gap, step));
+      end
+      if (same_pass && gap > widest) widest = gap;
+      if (!same_pass) pass_gaps = {pass_gaps, $sformatf(" %0d", gap)};
+    end
+    $display("%s: %0d idle cycles inside a pass at most, at pass changes%s", name, widest,
+             pass_gaps);
+  endtask
+
+  // Slot 36 loses detection 1 to slot 33 in the first ASSOC step of two
+  // proposals and takes detection 2 in the second, beside slot 41.
+  task automatic test_step_gaps();
+    string expected[$];
     reset_bench();
     grant_at_once = 1'b1;
     step_delay    = 20;
+    assoc_limit   = 2;
     preset_tracks('{33, 36, 40, 41});
     gate_steps_cfg[36] = 3;
-    hit_cfg[33]    = 1'b1;
-    hit_cfg[36]    = 1'b1;
-    hit_cfg[41]    = 1'b1;
-    match_cfg[33]  = 1;
-    match_cfg[41]  = 4;
-    hit2_cfg[36]   = 1'b1;
-    match2_cfg[36] = 2;
+    pair_dist[33][1]   = 1;
+    pair_dist[36][1]   = 3;
+    pair_dist[36][2]   = 4;
+    pair_dist[41][4]   = 1;
     base_desc(95, 64'h0001_2000, 6, 64'h0001_8000, 16, 0);
     write_desc(64'h0001_0000);
     write_dets(64'h0001_2000, 6, -1);
@@ -1484,11 +1742,8 @@ module tb_frame;
         "StepGate 36+",
         "StepGate 40",
         "StepGate 41",
-        "StepPick 33",
-        "StepPick 36",
-        "StepPick 41",
-        "StepGate 36",
-        "StepPick 36",
+        "StepAssoc 32",
+        "StepAssoc 32",
         "StepUpdate 33",
         "StepUpdate 36",
         "StepUpdate 40",
@@ -1499,31 +1754,7 @@ module tb_frame;
     };
     check_steps("step gaps", expected, 0);
     expect_compl("step gaps", 0, 95, StatusOk);
-    if (step_ask_cycle.size() != expected.size() || step_done_cycle.size() != expected.size()) begin
-      fail($sformatf("step gaps: %0d requests, %0d ends", step_ask_cycle.size(),
-                     step_done_cycle.size()));
-      return;
-    end
-    widest = 0;
-    for (int i = 1; i < expected.size(); i++) begin
-      int    gap;
-      logic  same_pass;
-      string name;
-      gap = step_ask_cycle[i] - step_done_cycle[i-1] - 1;
-      same_pass = step_log[i-1].kind == StepSetup
-               || (step_log[i].kind == step_log[i-1].kind
-                   && (step_log[i].kind == StepBirth || step_log[i].slot >= step_log[i-1].slot));
-      name = step_name(step_log[i]);
-      if (same_pass && gap > StepGapCycles) begin
-        fail($sformatf("step gaps: %0d idle cycles before %s in a pass", gap, name));
-      end else if (gap > PassGapCycles) begin
-        fail($sformatf("step gaps: %0d idle cycles before %s at a pass change", gap, name));
-      end
-      if (same_pass && gap > widest) widest = gap;
-      if (!same_pass) pass_gaps = {pass_gaps, $sformatf(" %0d", gap)};
-    end
-    $display("step gaps: %0d idle cycles inside a pass at most, at pass changes%s", widest,
-             pass_gaps);
+    check_gaps("step gaps", expected.size());
   endtask
 
 
@@ -1843,7 +2074,8 @@ module tb_frame;
     errors = 0;
     void'($urandom(32'd2024));
     test_normal_frame();
-    test_two_rounds();
+    test_contested();
+    test_assoc_rescan();
     test_desc_checks();
     test_det_read_error();
     test_budget_mid_load();
