@@ -6,7 +6,8 @@ worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the cycle budgets. Each row
 below is a fault that was shown with a failing case, the change made to the
 plan, and the test or run that covers it. A second reading of the plan added
-rows R2-1 to R2-5.
+rows R2-1 to R2-5, and the review of two detection buffers per client added
+the DA rows.
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +56,9 @@ rows R2-1 to R2-5.
      - ``test-frame`` drop case; ``test-multi`` scene ``dr4_budget_load``
        (a budget stop in mid-LOAD followed by a valid frame). A partition
        fault cannot be provoked in mid-LOAD because CHECK tests every
-       address against the window first.
+       address against the window first. With two buffers, ``test-buffers``
+       scene ``stale_beats`` ends a frame in mid-LOAD with the next two
+       frames queued.
    * - DR-5
      - Range bins with linked lists: 1,024 detections in one bin make every
        scan walk the bin, far past the frame-time target.
@@ -88,14 +91,16 @@ rows R2-1 to R2-5.
      - medium
      - Aborted completions for the frame in flight and every queued
        descriptor; earlier completions kept; RREADY and BREADY stay high.
-     - ``test-multi`` scenes ``dr8_soft_reset`` and ``resets``.
+     - ``test-multi`` scenes ``dr8_soft_reset`` and ``resets``;
+       ``test-buffers`` scenes ``soft_reset_next_load_alone`` and
+       ``soft_reset_next_load_crowd`` (reset during the next frame's LOAD).
    * - DR-9
      - Wide windows make GATE steps of about 1,000 cycles, and the weight-4
        client falls 6 points below its share.
      - high
      - A GATE step stops at 32 candidates and continues from a cursor kept in
        the track scratch.
-     - ``make fairshare`` scene ``fair_wide``; ``test-multi`` scene
+     - ``test-fairshare`` scene ``fair_wide``; ``test-multi`` scene
        ``iso_wide``.
    * - DR-10
      - Residuals carried over the 32-bit broadcast bus put GATE at about 160
@@ -112,7 +117,7 @@ rows R2-1 to R2-5.
      - The next descriptor is fetched and checked during the current frame,
        the drain overlaps the next frame, and the deficit is kept while the
        client is backlogged.
-     - ``make fairshare`` scenes ``fair_normal`` and ``fair_wide``.
+     - ``test-fairshare`` scenes ``fair_normal`` and ``fair_wide``.
    * - DR-12
      - With 40-cycle function calls the serial Cholesky factor alone takes 142
        cycles, so PREDICT exceeds 240.
@@ -166,3 +171,47 @@ rows R2-1 to R2-5.
        commit is refused while the client has a descriptor queued.
      - ``test-review`` scene ``disable_queued``; ``test-host`` case
        ``commit``.
+   * - DA-1
+     - Frame n (budget 200,000, capacity 512, R_MAX 150 m) ends its LOAD and
+       frame n+1 (budget 20,000, capacity 64, R_MAX 250 m) is checked into the
+       same context. Overwritten, frame n ends with a budget error and writes
+       into the buffer of n+1. Kept, n+1 rejects its detections beyond 150 m.
+       When the switch happens depends on AXI latency, so the output changes
+       beside other clients.
+     - high
+     - Two frame contexts per client, the running one and the next one. FETCH,
+       CHECK and LOAD of the next frame use only the next context, which is
+       promoted at SETUP.
+     - ``test-buffers`` pair ``da1_back_to_back``, alone and beside three
+       flooders, against the model and bit-identical between the two runs.
+       Consecutive frames differ in BUDGET, OUT_CAP, R_MIN, R_MAX and GAMMA,
+       one frame with a budget below its track count follows a running frame,
+       and three lists answer SLVERR on their last detection once the frame
+       before them has completed, which the model does not see, so a list
+       that was not read during that frame fails the comparison.
+   * - DA-4
+     - A weight-4 client with a 2-slot partition and 1,024 detections per
+       frame needs about 1,480 engine cycles a frame but reads 2,048 beats
+       between frames, so it can use about 25% of the engine against its 50%.
+     - medium
+     - The specification defines a backlogged client and states that a
+       client bounded by its reads cannot reach its share. The second buffer
+       keeps a client with 6 slots and 1,024 detections backlogged.
+     - ``test-fairshare`` scenes ``fair_normal``, ``fair_wide`` and
+       ``fair_small_partition`` (weights 4:2:1:1, every 20,000-cycle window
+       within five points).
+   * - DA-5
+     - Frame n+1's list ends outside the window and its last burst is refused
+       about 6,000 cycles into its LOAD. Alone, frame n has completed by then.
+       Beside three busy clients it is still in UPDATE, fails and loses its
+       tracks, so the output is not bit-identical.
+     - high
+     - The read-burst FIFO tags every read error and refusal of a LOAD with
+       its frame. The error is kept in that frame's context and acted on only
+       when that frame runs.
+     - ``test-buffers`` pair ``da5_next_load_error``: SLVERR on the last and
+       on the first detection and DECERR in mid-list of the next frame's
+       list while the current frame runs its passes, alone and beside three
+       flooders, against the model and bit-identical. The refused burst is
+       covered by ``test-frame``, because CHECK tests the whole list against
+       the window and the guard never refuses it at the top level.
