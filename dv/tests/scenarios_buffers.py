@@ -29,6 +29,19 @@ class BufferScene(MultiScene):
     def __init__(self, *args, **kw):
         super().__init__(*args, **kw)
         self.probes = []          # (client, tag) of frames read during their predecessor
+        self.trials = True
+
+    # The base scene runs its margin trial even for a frame pushed without
+    # margins, which doubles the generation time of the long lists here.
+    def frame(self, c, dets, margins=True, **kw):
+        self.trials = margins
+        try:
+            return super().frame(c, dets, margins=margins, **kw)
+        finally:
+            self.trials = True
+
+    def _trial(self, c, desc_addr):
+        return super()._trial(c, desc_addr) if self.trials else None
 
     def next_det_addr(self, c):
         desc = -(-self.next_addr[c] // om.DESC_BYTES) * om.DESC_BYTES
