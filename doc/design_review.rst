@@ -197,9 +197,13 @@ the DA rows.
      - The specification defines a backlogged client and states that a
        client bounded by its reads cannot reach its share. The second buffer
        keeps a client with 6 slots and 1,024 detections backlogged.
-     - ``test-fairshare`` scenes ``fair_normal``, ``fair_wide`` and
-       ``fair_small_partition`` (weights 4:2:1:1, every 20,000-cycle window
-       within five points).
+     - ``test-fairshare`` scenes ``fair_normal``, ``fair_wide``,
+       ``fair_small_partition`` and ``fair_small_partition_backlogged``
+       (weights 4:2:1:1, every 20,000-cycle window within five points). The
+       windows of ``fair_small_partition`` start at the first push, so they
+       include the first LOAD of the 6-slot client, which has no track to
+       read it behind. The second scene starts the other clients once that
+       client has completed two frames.
    * - DA-5
      - Frame n+1's list ends outside the window and its last burst is refused
        about 6,000 cycles into its LOAD. Alone, frame n has completed by then.

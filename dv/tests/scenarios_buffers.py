@@ -373,6 +373,46 @@ def stale_beats(name="stale_beats", seed=395):
     return s
 
 
+# FAIR SHARE FROM THE FIRST BACKLOGGED CYCLE
+def fair_small_partition_backlogged(name="fair_small_partition_backlogged", seed=341):
+    """The frames of fair_small_partition, with client 0 started ahead of the
+    others. Its first frame has no track, so its first list cannot be read
+    behind a pass and it has no ready step until that list is in. The share
+    windows start with the last first push, which is here after client 0 has
+    completed two frames and reads each next list during the current one."""
+    s = sr.ReviewScene(name, seed, latency=(0, 40), stall=20)
+    s.meta = dict(kind="fairshare", weights=list(sm.FAIR_WEIGHTS), window=sm.FAIR_WINDOW,
+                  tolerance=sm.FAIR_TOLERANCE)
+    for c, weight in enumerate(sm.FAIR_WEIGHTS):
+        s.write(om.REG_WEIGHT_BASE + 4 * c, weight)
+    s.setup_client(0, first=0, last=sr.FAIR_SMALL_SLOTS - 1)
+    flooders = {c: Flooder(s, c, 940 + c, targets=12, clutter=20)
+                for c in range(1, len(sm.FAIR_WEIGHTS))}
+
+    def next_frame(c):
+        if c == 0:
+            s.frame(0, lambda rng: random_dets(rng, s.cfg.detections), margins=False)
+        else:
+            flooders[c].good(margins=False)
+    s.cmds.append(f"sample_cycles {sm.FAIR_PERIOD}")
+    depth = s.cfg.compl_queue_depth
+    order = []
+    for c, period in enumerate(sr.FAIR_SMALL_PERIOD):
+        for k in range(-(-sr.FAIR_SMALL_HORIZON // period) + depth):
+            order.append((max(0, k - depth + 1) * period, c))
+    order.sort()
+    ahead = [item for item in order if item[1] == 0][:depth]
+    for item in ahead:
+        order.remove(item)
+        next_frame(0)
+    s.cmds.append(f"wait_compl 0 2 {sc.WAIT_FLOOR}")
+    for _, c in order:
+        next_frame(c)
+    s.settle()
+    s.cmds.append("sample_cycles 0")
+    return s
+
+
 # REGISTRY
 def _pair(fn, tag):
     return lambda: [fn(f"{tag}_alone", False), fn(f"{tag}_crowd", True)]
@@ -392,6 +432,7 @@ GROUPS = {
         "fair_normal": lambda: [sm.fairshare("fair_normal", False)],
         "fair_wide": lambda: [sm.fairshare("fair_wide", True)],
         "fair_small_partition": lambda: [sr.fair_small_partition()],
+        "fair_small_partition_backlogged": lambda: [fair_small_partition_backlogged()],
     },
 }
 
