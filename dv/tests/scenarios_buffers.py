@@ -22,17 +22,13 @@ PROBE_RESP = "slverr"
 
 
 # SCENE
-class BufferScene(MultiScene):
-    """A multi-client scene that knows where the next list of a client goes,
-    so that read errors can be placed on any of its detections."""
+class SkipTrials:
+    """The base scene runs its margin trial even for a frame pushed without
+    margins, which doubles the generation time of long lists. Here the
+    trial runs only where its answer is used."""
 
-    def __init__(self, *args, **kw):
-        super().__init__(*args, **kw)
-        self.probes = []          # (client, tag) of frames read during their predecessor
-        self.trials = True
+    trials = True
 
-    # The base scene runs its margin trial even for a frame pushed without
-    # margins, which doubles the generation time of the long lists here.
     def frame(self, c, dets, margins=True, **kw):
         self.trials = margins
         try:
@@ -42,6 +38,15 @@ class BufferScene(MultiScene):
 
     def _trial(self, c, desc_addr):
         return super()._trial(c, desc_addr) if self.trials else None
+
+
+class BufferScene(SkipTrials, MultiScene):
+    """A multi-client scene that knows where the next list of a client goes,
+    so that read errors can be placed on any of its detections."""
+
+    def __init__(self, *args, **kw):
+        super().__init__(*args, **kw)
+        self.probes = []          # (client, tag) of frames read during their predecessor
 
     def next_det_addr(self, c):
         desc = -(-self.next_addr[c] // om.DESC_BYTES) * om.DESC_BYTES
@@ -374,13 +379,17 @@ def stale_beats(name="stale_beats", seed=395):
 
 
 # FAIR SHARE FROM THE FIRST BACKLOGGED CYCLE
+class FairScene(SkipTrials, sr.ReviewScene):
+    pass
+
+
 def fair_small_partition_backlogged(name="fair_small_partition_backlogged", seed=341):
     """The frames of fair_small_partition, with client 0 started ahead of the
     others. Its first frame has no track, so its first list cannot be read
     behind a pass and it has no ready step until that list is in. The share
     windows start with the last first push, which is here after client 0 has
     completed two frames and reads each next list during the current one."""
-    s = sr.ReviewScene(name, seed, latency=(0, 40), stall=20)
+    s = FairScene(name, seed, latency=(0, 40), stall=20)
     s.meta = dict(kind="fairshare", weights=list(sm.FAIR_WEIGHTS), window=sm.FAIR_WINDOW,
                   tolerance=sm.FAIR_TOLERANCE)
     for c, weight in enumerate(sm.FAIR_WEIGHTS):
