@@ -267,9 +267,9 @@ BUDGET_FLOOD_WEIGHT = 4
 
 
 def budget_next_load(name, crowd):
-    """Frame n ends on its budget after its first PREDICT step, by which
-    time the next frame's LOAD has started (alone) or, with the victim's
-    steps spaced out by heavier flooders, finished."""
+    """Frame n ends on a budget just below its track count, one or two steps
+    into its passes. By then the next frame's LOAD has started (alone) or,
+    with the victim's steps spaced out by heavier flooders, finished."""
     s = BufferScene(name, 381, latency=(0, 40), stall=20)
     c = BUDGET_CLIENT
     s.setup_client(c, params=dict(mnk=0x382))
@@ -311,7 +311,8 @@ RESET_DELAY = 3000
 def soft_reset_next_load(name, crowd):
     """Frame n runs its passes over 48 tracks and frame n+1 reads a full
     list under slow reads when the soft reset comes. n, n+1 and the two
-    queued frames are ABORTED, and the next push runs on empty tracks."""
+    queued frames are ABORTED, and the next push runs on empty tracks. The
+    testbench checks RREADY and BREADY in every cycle."""
     s = BufferScene(name, 391, latency=(0, 40), stall=20)
     c = RESET_CLIENT
     s.setup_client(c, first=RESET_SLOTS[0], last=RESET_SLOTS[1])
