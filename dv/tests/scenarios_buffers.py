@@ -309,37 +309,40 @@ RESET_DELAY = 3000
 
 
 def soft_reset_next_load(name, crowd):
-    """Frame n runs its passes over 48 tracks and frame n+1 reads a full
-    list under slow reads when the soft reset comes. n, n+1 and the two
-    queued frames are ABORTED, and the next push runs on empty tracks. The
-    testbench checks RREADY and BREADY in every cycle."""
+    """Frame n runs its passes over 48 tracks when the soft reset comes,
+    first while frame n+1 reads a full list under slow reads, then once the
+    list of n+1 is in. n, n+1 and the queued frames are ABORTED. The first
+    push after each reset has an empty list, so a list kept from before the
+    reset would show as births. The testbench checks RREADY and BREADY in
+    every cycle."""
     s = BufferScene(name, 391, latency=(0, 40), stall=20)
     c = RESET_CLIENT
     s.setup_client(c, first=RESET_SLOTS[0], last=RESET_SLOTS[1])
     others = [Flooder(s, f, 490 + f) for f in (0, 2, 3)] if crowd else []
     for fl in others:
         fl.good()
-    s.frame(c, lambda rng: random_dets(rng, 60, r_lim=(20.0, 150.0)), margins=False)
-    s.wait_client(c)
-    s.comment(f"client {c}: frame n, n+1 with a full list, two queued")
-    s.cmds.append(f"axi_latency {RESET_LATENCY[0]} {RESET_LATENCY[1]}")
-    s.frame(c, lambda rng: random_dets(rng, 16, r_lim=(20.0, 150.0)), margins=False)
-    s.frame(c, lambda rng: random_dets(rng, LONG_LIST), margins=False)
-    s.frame(c, lambda rng: random_dets(rng, 20), margins=False)
-    s.frame(c, lambda rng: random_dets(rng, 20), margins=False)
-    s.cmds.append(f"wait {RESET_DELAY}")
-    s.status_check(c, busy=1)
-    s.soft_reset(c, fate=ABORT)
-    s.status_check(c, soft=1)
-    s.cmds.append("axi_latency 0 40")
-    for fl in others:
-        fl.good()
-    s.wait_client(c)
-    s.status_check(c, queued=0)
-    s.comment(f"client {c}: first push after the reset")
-    res = s.frame(c, lambda rng: random_dets(rng, 30, r_lim=(20.0, 150.0)), margins=False)
-    if res.births != 30:
-        raise ScenarioError(f"{name}: the frame after the reset has tracks")
+    for next_count, latency, queued in ((LONG_LIST, RESET_LATENCY, 2), (64, (0, 40), 1)):
+        s.frame(c, lambda rng: random_dets(rng, 60, r_lim=(20.0, 150.0)), margins=False)
+        s.wait_client(c)
+        s.comment(f"client {c}: frame n, n+1 with {next_count} detections, {queued} queued")
+        s.cmds.append(f"axi_latency {latency[0]} {latency[1]}")
+        s.frame(c, lambda rng: random_dets(rng, 16, r_lim=(20.0, 150.0)), margins=False)
+        s.frame(c, lambda rng: random_dets(rng, next_count), margins=False)
+        for _ in range(queued):
+            s.frame(c, lambda rng: random_dets(rng, 20), margins=False)
+        s.cmds.append(f"wait {RESET_DELAY}")
+        s.status_check(c, busy=1)
+        s.soft_reset(c, fate=ABORT)
+        s.status_check(c, soft=1)
+        s.cmds.append("axi_latency 0 40")
+        for fl in others:
+            fl.good()
+        s.wait_client(c)
+        s.status_check(c, queued=0)
+        s.comment(f"client {c}: first push after the reset, an empty list")
+        res = s.frame(c, [], margins=False)
+        if res.births or res.records:
+            raise ScenarioError(f"{name}: the frame after the reset has output")
     world = victim_world(6, 392)
     sc.run_world(s, c, world, 2)
     for fl in others:
@@ -354,9 +357,10 @@ STALE_BUDGET = 100        # above SETUP, so the frame ends after its first PREDI
 
 
 def stale_beats(name="stale_beats", seed=395):
-    """A budget stop in mid-LOAD with the next two frames queued. Beats of
-    the ended frame still arrive while both of the client's buffers are
-    being filled again, and each following frame must match the model."""
+    """A budget stop in mid-LOAD with the next three frames queued, the
+    second of them with an empty list, so that beats of the ended frame
+    kept in either buffer would show as births. Each following frame must
+    match the model."""
     s = BufferScene(name, seed, latency=(0, 40), stall=20)
     c = STALE_CLIENT
     s.setup_client(c)
@@ -370,6 +374,7 @@ def stale_beats(name="stale_beats", seed=395):
     s.cmds.append(f"axi_latency {STALE_LATENCY[0]} {STALE_LATENCY[1]}")
     s.budget_frame(c, lambda rng: random_dets(rng, LONG_LIST), STALE_BUDGET)
     s.frame(c, lambda rng: random_dets(rng, LONG_LIST, r_lim=(15.0, 60.0)), margins=False)
+    s.frame(c, [], margins=False)
     s.frame(c, lambda rng: random_dets(rng, 600, r_lim=(60.0, 190.0)), margins=False)
     s.wait_client(c)
     s.cmds.append("axi_latency 0 40")
