@@ -269,7 +269,9 @@ BUDGET_FLOOD_WEIGHT = 4
 def budget_next_load(name, crowd):
     """Frame n ends on a budget just below its track count, one or two steps
     into its passes. By then the next frame's LOAD has started (alone) or,
-    with the victim's steps spaced out by heavier flooders, finished."""
+    with the victim's steps spaced out by heavier flooders, finished. The
+    frame after that has an empty list and gets the buffer of frame n, which
+    the budget stop must have cleared."""
     s = BufferScene(name, 381, latency=(0, 40), stall=20)
     c = BUDGET_CLIENT
     s.setup_client(c, params=dict(mnk=0x382))
@@ -293,6 +295,7 @@ def budget_next_load(name, crowd):
                   f"{next_count} detections")
         s.budget_frame(c, lambda rng: random_dets(rng, 16, r_lim=(20.0, 180.0)), tracks - 1)
         s.frame(c, lambda rng: random_dets(rng, next_count, r_lim=(5.0, 195.0)), margins=False)
+        s.frame(c, [], margins=False)
         flood_steps(flooders)
         s.wait_client(c)
     s.frame(c, lambda rng: random_dets(rng, 20, r_lim=(20.0, 180.0)), margins=False)
