@@ -45,7 +45,8 @@ module tb_frame;
   logic                                soft_reset;
   logic                                soft_reset_busy;
   logic                                client_clear;
-  logic                                part_fault;
+  logic                                access_refused;
+  logic                                read_refused;
   logic                                frame_busy;
   logic                                has_work;
   logic                                rd_req_valid;
@@ -55,11 +56,17 @@ module tb_frame;
   ovf_rd_beat_t                        rd_beat;
   logic                                rd_outstanding;
   logic                                wr_outstanding;
+  ovf_buffer_mask_t                    clear_buffers;
+  f32_t                                load_r_min;
+  f32_t                                load_r_max;
   logic                                load_start;
+  ovf_buffer_t                         load_buffer;
   logic                                load_beat_valid;
+  ovf_buffer_t                         load_beat_buffer;
   logic            [             63:0] load_beat;
   logic                                load_error;
   logic                                load_done;
+  ovf_buffer_t                         run_buffer;
   logic            [DetCountWidth-1:0] det_stored;
   logic            [DetCountWidth-1:0] det_rejected;
   ovf_frame_ctx_t                      frame_ctx;
@@ -106,7 +113,8 @@ module tb_frame;
     .soft_reset_i      (soft_reset),
     .soft_reset_busy_o (soft_reset_busy),
     .client_clear_o    (client_clear),
-    .part_fault_i      (part_fault),
+    .access_refused_i  (access_refused),
+    .read_refused_i    (read_refused),
     .frame_busy_o      (frame_busy),
     .has_work_o        (has_work),
     .rd_req_valid_o    (rd_req_valid),
@@ -116,11 +124,17 @@ module tb_frame;
     .rd_beat_i         (rd_beat),
     .rd_outstanding_i  (rd_outstanding),
     .wr_outstanding_i  (wr_outstanding),
+    .clear_buffers_o   (clear_buffers),
+    .load_r_min_o      (load_r_min),
+    .load_r_max_o      (load_r_max),
     .load_start_o      (load_start),
+    .load_buffer_o     (load_buffer),
     .load_beat_valid_o (load_beat_valid),
+    .load_beat_buffer_o(load_beat_buffer),
     .load_beat_o       (load_beat),
     .load_error_o      (load_error),
     .load_done_i       (load_done),
+    .run_buffer_o      (run_buffer),
     .det_stored_i      (det_stored),
     .det_rejected_i    (det_rejected),
     .frame_ctx_o       (frame_ctx),
@@ -181,6 +195,9 @@ module tb_frame;
 
   burst_t bursts            [$];
   int     beats_after_clear;
+  longint refuse_addr;  // burst that the guard refuses, -1 for none
+  int     refusals;
+  int     refusal_cycle;
 
   function automatic void write32(longint addr, logic [31:0] value);
     longint word;
@@ -197,8 +214,22 @@ module tb_frame;
       rd_req_ready  <= 1'b0;
       rd_beat_valid <= 1'b0;
       rd_beat       <= '0;
+      read_refused  <= 1'b0;
+      refusals      <= 0;
     end else begin
       rd_req_ready <= ($urandom_range(99) < ready_percent) && (bursts.size() < MaxPending);
+      if (rd_req_valid && rd_req_ready && longint'(rd_req.addr) == refuse_addr) begin
+        // Refused at the check: error beats in order, and the refusal pulse
+        // well ahead of them
+        for (int b = 0; b < int'(rd_req.beats); b++) begin
+          error_beat[(refuse_addr >> 3) + longint'(b)] = 1'b1;
+        end
+        read_refused  <= 1'b1;
+        refusals      <= refusals + 1;
+        refusal_cycle <= cycle;
+      end else begin
+        read_refused <= 1'b0;
+      end
       if (rd_req_valid && rd_req_ready) begin
         burst_t burst;
         burst.addr  = longint'(rd_req.addr);
@@ -228,6 +259,7 @@ module tb_frame;
   ovf_desc_entry_t desc_queue [$];
   ovf_compl_t      compl_log  [$];
   int              compl_cycle[$];
+  bit              compl_loading[$];  // a list was in flight at the completion
 
   assign desc_valid = desc_queue.size() > 0;
   assign desc_entry = desc_valid ? desc_queue[0] : '0;
@@ -241,7 +273,11 @@ module tb_frame;
       if (compl_push) begin
         compl_log.push_back(compl_entry);
         compl_cycle.push_back(cycle);
-        if (rd_outstanding || wr_outstanding || !out_idle) begin
+        compl_loading.push_back(!u_dut.load_idle);
+        // Reads of the next frame's descriptor or list may still be in flight
+        if ((rd_outstanding && !u_dut.desc_busy
+             && !(!u_dut.load_idle && u_dut.load_buffer != u_dut.run_buffer_q))
+            || wr_outstanding || !out_idle) begin
           if (compl_entry.status inside {StatusBudget, StatusPartFault, StatusAborted}) begin
             fail("error completion while transfers are outstanding");
           end
@@ -250,53 +286,64 @@ module tb_frame;
     end
   end
 
-  // DETECTION STORE STAND-IN
-  // A detection whose range word is NaN is rejected.
-  int          store_phase;
-  logic [31:0] store_range;
-  int          load_quiet;
-  int          beats_loaded;
-  logic        window_open = 1'b0;
-  int          window_rd_beats;
-  int          window_load_beats;
+  // DETECTION STORE
+  // The real store, read back at each BIRTH grant to see that the running
+  // frame finds its own list.
+  f32_t     fences [FencesPerClient];
+  logic     det_rd_en;
+  logic [DetWidth-1:0] det_rd_addr;
+  ovf_det_t det_rd_data;
+
+  ovf_det_store #(
+    .Cfg        (Cfg),
+    .ReadLatency(2)
+  ) u_store (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .clear_i           (clear_buffers),
+    .r_min_i           (load_r_min),
+    .r_max_i           (load_r_max),
+    .load_start_i      (load_start),
+    .load_buffer_i     (load_buffer),
+    .load_beat_valid_i (load_beat_valid),
+    .load_beat_buffer_i(load_beat_buffer),
+    .load_beat_i       (load_beat),
+    .load_error_i      (load_error),
+    .load_done_o       (load_done),
+    .rejected_o        (det_rejected),
+    .run_buffer_i      (run_buffer),
+    .stored_o          (det_stored),
+    .fences_o          (fences),
+    .rd_en_i           (det_rd_en),
+    .rd_addr_i         (det_rd_addr),
+    .rd_data_o         (det_rd_data)
+  );
+
+  int   beats_loaded;
+  int   buffer_writes [DetBuffers];
+  logic window_open = 1'b0;
+  int   window_rd_beats;
+  int   window_load_beats;
+  int   window_writes;
 
   always_ff @(posedge clk) begin
     if (window_open && rd_beat_valid) window_rd_beats <= window_rd_beats + 1;
     if (window_open && load_beat_valid) window_load_beats <= window_load_beats + 1;
+    if (window_open && u_store.write_q) window_writes <= window_writes + 1;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || client_clear) begin
-      det_stored   <= '0;
-      det_rejected <= '0;
-      store_phase  <= 0;
-      load_quiet   <= 0;
+    if (!rst_n) begin
       beats_loaded <= 0;
+      for (int b = 0; b < DetBuffers; b++) buffer_writes[b] <= 0;
     end else begin
-      load_quiet <= (load_quiet > 0) ? load_quiet - 1 : 0;
-      if (load_start) begin
-        det_stored   <= '0;
-        det_rejected <= '0;
-        store_phase  <= 0;
-        beats_loaded <= 0;
-      end else if (load_error) begin
-        det_stored <= '0;
-      end else if (load_beat_valid) begin
-        load_quiet   <= 2;
-        beats_loaded <= beats_loaded + 1;
-        if (store_phase == 0) begin
-          store_range <= load_beat[31:0];
-          store_phase <= 1;
-        end else begin
-          store_phase <= 0;
-          if (store_range == NanWord) det_rejected <= det_rejected + 1'b1;
-          else det_stored <= det_stored + 1'b1;
-        end
+      if (load_start) beats_loaded <= 0;
+      else if (load_beat_valid) beats_loaded <= beats_loaded + 1;
+      if (u_store.write_q) begin
+        buffer_writes[u_store.write_buffer_q] <= buffer_writes[u_store.write_buffer_q] + 1;
       end
     end
   end
-
-  assign load_done = (load_quiet == 0) && !load_beat_valid;
 
   // ENGINE, GATE AND TRACK STAND-INS
   // Per slot: flags of PREDICT, GATE steps per round, first-round hit, and
@@ -544,6 +591,64 @@ module tb_frame;
     end
   end
 
+  // LOAD, PROMOTION AND CLEAR MONITORS
+  int               load_start_cycle [$];
+  ovf_buffer_t      load_start_buffer[$];
+  int               promote_cycle    [$];
+  bit               promote_loaded   [$];  // the list was in before the frame ran
+  ovf_buffer_mask_t clear_mask       [$];
+  bit               clear_loading    [$];  // a list was in flight at the clear
+  int               load_error_cycle [$];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (load_start) begin
+        load_start_cycle.push_back(cycle);
+        load_start_buffer.push_back(load_buffer);
+      end
+      if (u_dut.promote) begin
+        promote_cycle.push_back(cycle);
+        promote_loaded.push_back(u_dut.load_done[u_dut.next_buffer]);
+      end
+      if (client_clear) begin
+        clear_mask.push_back(clear_buffers);
+        clear_loading.push_back(!u_dut.load_idle);
+      end
+      if (load_error) load_error_cycle.push_back(cycle);
+    end
+  end
+
+  // BIRTH READ BACK
+  logic read_check_q [2];
+  int   read_marker_q [2];
+  int   birth_reads;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_rd_en        <= 1'b0;
+      det_rd_addr      <= '0;
+      read_check_q[0]  <= 1'b0;
+      read_check_q[1]  <= 1'b0;
+      birth_reads      <= 0;
+    end else begin
+      det_rd_en        <= step_grant && engine_step.kind == StepBirth;
+      det_rd_addr      <= engine_step.det;
+      read_marker_q[0] <= list_marker(longint'(frame_ctx.desc.det_addr));
+      read_check_q[0]  <= det_rd_en;
+      read_marker_q[1] <= read_marker_q[0];
+      read_check_q[1]  <= read_check_q[0];
+      if (read_check_q[1]) begin
+        birth_reads <= birth_reads + 1;
+        if (det_rd_data.doppler != integer_bits(read_marker_q[1])
+            || det_rd_data.range != integer_bits(2 + int'(det_rd_data.index))) begin
+          fail($sformatf("BIRTH read back: detection %0d range %h Doppler %h, running list %0d",
+                         det_rd_data.index, det_rd_data.range, det_rd_data.doppler,
+                         read_marker_q[1]));
+        end
+      end
+    end
+  end
+
   // SCENARIO HELPERS
   localparam logic [31:0] One = 32'h3f80_0000;
   localparam logic [31:0] Half = 32'h3f00_0000;
@@ -601,12 +706,18 @@ module tb_frame;
     return {1'b0, 8'(exponent + 127), 23'((value << (23 - exponent)) & 32'h007f_ffff)};
   endfunction
 
+  // Every list carries its own radial velocity, so a read back shows whose
+  // list a buffer holds
+  function automatic int list_marker(longint addr);
+    return int'((addr >> 12) & 255);
+  endfunction
+
   // Detection list with increasing ranges; listed indices get a NaN range
   function automatic void write_dets(longint addr, int count, int nan_index);
     for (int d = 0; d < count; d++) begin
       write32(addr + 16 * d, (d == nan_index) ? NanWord : integer_bits(2 + d));
       write32(addr + 16 * d + 4, 32'h3dcc_cccd);  // 0.1
-      write32(addr + 16 * d + 8, 32'hc040_0000);  // -3.0
+      write32(addr + 16 * d + 8, integer_bits(list_marker(addr)));
       write32(addr + 16 * d + 12, 32'h0);
     end
   endfunction
@@ -657,7 +768,8 @@ module tb_frame;
     rst_n           = 1'b0;
     global_enable   = 1'b1;
     soft_reset      = 1'b0;
-    part_fault      = 1'b0;
+    access_refused  = 1'b0;
+    refuse_addr     = -1;
     latency_low     = 4;
     latency_high    = 12;
     ready_percent   = 70;
@@ -681,12 +793,20 @@ module tb_frame;
     desc_queue.delete();
     compl_log.delete();
     compl_cycle.delete();
+    compl_loading.delete();
     step_log.delete();
     step_start_cycle.delete();
     step_done_cycle.delete();
     step_ask_cycle.delete();
     write_start_cycle.delete();
     clear_cycle.delete();
+    load_start_cycle.delete();
+    load_start_buffer.delete();
+    promote_cycle.delete();
+    promote_loaded.delete();
+    clear_mask.delete();
+    clear_loading.delete();
+    load_error_cycle.delete();
     bursts.delete();
     error_beat.delete();
     mem.delete();
@@ -1009,9 +1129,10 @@ module tb_frame;
     push_desc(64'h0001_0040, default_params());
     window_rd_beats   = 0;
     window_load_beats = 0;
+    window_writes     = 0;
     window_open       = 1'b0;
     // The window is open from the end at the step boundary to the completion
-    wait (u_dut.load_kill);
+    wait (u_dut.load_kill != '0);
     beats_at_end = beats_loaded;
     @(posedge clk);
     @(negedge clk);
@@ -1042,11 +1163,12 @@ module tb_frame;
     end
     if (beats_at_end >= 400) fail("budget mid-load: the whole list was loaded");
     if (client_clears != 1) fail($sformatf("budget mid-load: %0d clears", client_clears));
-    if (window_rd_beats == 0 || window_load_beats != 0) begin
+    if (window_rd_beats == 0 || window_load_beats != 0 || window_writes != 0) begin
       fail($sformatf(
-           "budget mid-load: %0d beats returned after the end, %0d reached the store",
+           "budget mid-load: %0d beats returned after the end, %0d reached the store, %0d written",
            window_rd_beats,
-           window_load_beats
+           window_load_beats,
+           window_writes
            ));
     end
     $display("budget mid-load: %0d beats loaded, %0d returned after the end and dropped",
@@ -1064,9 +1186,9 @@ module tb_frame;
     push_desc(64'h0001_0000, default_params());
     wait (step_valid && step_req.kind == StepGate);
     @(negedge clk);
-    part_fault = 1'b1;
+    access_refused = 1'b1;
     @(negedge clk);
-    part_fault = 1'b0;
+    access_refused = 1'b0;
     wait_completions(1, 5_000, "partition fault");
     expect_compl("partition fault", 0, 41, StatusPartFault);
     if (client_clears != 1) fail("partition fault: tracks not cleared");
@@ -1163,10 +1285,10 @@ module tb_frame;
     wait (step_valid && step_req.kind == StepPredict && frame_ctx.desc.tag == 32'd62);
     @(negedge clk);
     if (pending_records == 0) fail("fault in drain: no record of the first frame queued");
-    part_fault  = 1'b1;
+    access_refused = 1'b1;
     fault_cycle = cycle;
     @(negedge clk);
-    part_fault = 1'b0;
+    access_refused = 1'b0;
     wait_completions(3, 20_000, "fault in drain");
     expect_compl("fault in drain", 0, 61, StatusPartFault);
     expect_compl("fault in drain", 1, 62, StatusPartFault);
@@ -1404,6 +1526,311 @@ module tb_frame;
              pass_gaps);
   endtask
 
+
+  // TWO BUFFERS
+
+  localparam logic [31:0] Five = 32'h40a0_0000;
+  localparam logic [31:0] Six = 32'h40c0_0000;
+  localparam logic [31:0] Ten = 32'h4120_0000;
+
+  function automatic ovf_params_t range_params(logic [31:0] r_min, logic [31:0] r_max);
+    ovf_params_t p;
+    p = default_params();
+    p.r_min = r_min;
+    p.r_max = r_max;
+    return p;
+  endfunction
+
+  task automatic expect_counts(string name, int index, int rejected, int births, int dropped,
+                               bit read_error);
+    if (index >= compl_log.size()) return;
+    if (compl_log[index].rejected != 16'(rejected) || compl_log[index].births != 16'(births)
+        || compl_log[index].births_dropped != 16'(dropped)
+        || compl_log[index].det_read_error != read_error) begin
+      fail($sformatf(
+           "%s: completion %0d rejected %0d births %0d dropped %0d read error %0d, expected %0d %0d %0d %0d",
+           name, index, compl_log[index].rejected, compl_log[index].births,
+           compl_log[index].births_dropped, compl_log[index].det_read_error, rejected, births,
+           dropped, read_error));
+    end
+  endtask
+
+  // Index of the first SETUP after the given one, or the log size
+  function automatic int next_setup(int from);
+    for (int i = from + 1; i < step_log.size(); i++) begin
+      if (step_log[i].kind == StepSetup) return i;
+    end
+    return step_log.size();
+  endfunction
+
+  // Three frames with different range limits and budgets (DA-1). Each list
+  // loads while the frame before runs its passes, into the buffer that frame
+  // does not use, and each frame keeps its own limits and reads its own list.
+  // Frame 1 keeps ranges 2 to 6 of its 20, frame 2 ranges 5 to 10 of its 30,
+  // frame 3 all 10. The partition fills in frame 3.
+  task automatic test_next_load_beside_passes();
+    int reads_before;
+    reset_bench();
+    preset_tracks('{32, 33});
+    step_delay   = 60;
+    latency_low  = 20;
+    latency_high = 40;
+    drain_cycles = 30;
+    base_desc(101, 64'h0001_2000, 20, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 20, -1);
+    push_desc(64'h0001_0000, range_params(One, Six));
+    base_desc(102, 64'h0001_3000, 30, 64'h0001_9000, 8, 20_000);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 30, -1);
+    push_desc(64'h0001_0040, range_params(Five, Ten));
+    base_desc(103, 64'h0001_4000, 10, 64'h0001_a000, 16, 5_000);
+    write_desc(64'h0001_0080);
+    write_dets(64'h0001_4000, 10, -1);
+    push_desc(64'h0001_0080, default_params());
+    reads_before = birth_reads;
+    wait_completions(3, 40_000, "next load");
+    expect_compl("next load", 0, 101, StatusOk);
+    expect_compl("next load", 1, 102, StatusOk);
+    expect_compl("next load", 2, 103, StatusOk);
+    expect_counts("next load", 0, 15, 5, 0, 0);
+    expect_counts("next load", 1, 24, 6, 0, 0);
+    expect_counts("next load", 2, 0, 3, 7, 0);
+    if (birth_reads - reads_before != 14) begin
+      fail($sformatf("next load: %0d BIRTH read backs, expected 14", birth_reads - reads_before));
+    end
+    if (load_start_cycle.size() != 3 || promote_cycle.size() != 3) begin
+      fail($sformatf("next load: %0d loads and %0d promotions", load_start_cycle.size(),
+                     promote_cycle.size()));
+      return;
+    end
+    if (load_start_buffer[0] == load_start_buffer[1] || load_start_buffer[2] != load_start_buffer[0]) begin
+      fail("next load: a list did not go to the buffer its previous frame leaves free");
+    end
+    // Lists 2 and 3 start while the frame before is still before its BIRTH pass
+    for (int f = 1; f < 3; f++) begin
+      int birth_start;
+      birth_start = -1;
+      foreach (step_log[i]) begin
+        if (birth_start < 0 && step_log[i].kind == StepBirth && step_start_cycle[i] > promote_cycle[f-1]) begin
+          birth_start = step_start_cycle[i];
+        end
+      end
+      if (birth_start < 0 || load_start_cycle[f] > birth_start) begin
+        fail($sformatf("next load: list %0d started at %0d, the BIRTH pass before it at %0d", f + 1,
+                       load_start_cycle[f], birth_start));
+      end
+      if (!promote_loaded[f]) fail($sformatf("next load: frame %0d ran before its list was in", f + 1));
+    end
+    $display("next load: lists 2 and 3 started %0d and %0d cycles before their frames ran",
+             promote_cycle[1] - load_start_cycle[1], promote_cycle[2] - load_start_cycle[2]);
+  endtask
+
+  // Frame 1 runs four tracks with slow steps while frame 2's list loads.
+  // Variant 0 reads list 2 cleanly, variant 1 gets SLVERR on one of its beats,
+  // variant 2 has one of its bursts refused by the guard (DA-5). Frame 1 must
+  // complete the same way in all three. Frame 2 reports its own error when
+  // it runs, and frame 3 then runs normally.
+  ovf_compl_t baseline_compl;
+  string      baseline_steps[$];
+
+  task automatic run_next_error(int variant, bit flood);
+    string name;
+    int    first_setup;
+    int    second_setup;
+    string steps[$];
+    name = (variant == 0) ? "next list clean" : (variant == 1) ? "next list SLVERR" : "next list refused";
+    if (flood) name = {name, " slow grants"};
+    reset_bench();
+    preset_tracks('{32, 34, 36, 38});
+    step_delay   = flood ? 90 : 40;
+    latency_low  = 20;
+    latency_high = 40;
+    drain_cycles = 20;
+    base_desc(111, 64'h0001_2000, 6, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 6, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(112, 64'h0001_3000, 40, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 40, -1);
+    push_desc(64'h0001_0040, default_params());
+    base_desc(113, 64'h0001_4000, 3, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0080);
+    write_dets(64'h0001_4000, 3, -1);
+    push_desc(64'h0001_0080, default_params());
+    if (variant == 1) error_beat[(64'h0001_3000 >> 3) + 70] = 1'b1;
+    if (variant == 2) refuse_addr = 64'h0001_3100;
+    wait_completions(3, 40_000, name);
+    expect_compl(name, 0, 111, StatusOk);
+    expect_compl(name, 2, 113, StatusOk);
+    first_setup  = next_setup(-1);
+    second_setup = next_setup(first_setup);
+    for (int i = first_setup; i < second_setup; i++) steps.push_back(step_name(step_log[i]));
+    if (compl_log.size() < 3) return;
+    if (variant == 0 && !flood) begin
+      baseline_compl = compl_log[0];
+      baseline_steps = steps;
+      expect_compl(name, 1, 112, StatusOk);
+      expect_counts(name, 1, 0, 6, 34, 0);
+    end else begin
+      if (compl_log[0] != baseline_compl) fail($sformatf("%s: frame 1 completion differs", name));
+      if (steps != baseline_steps) fail($sformatf("%s: frame 1 steps differ", name));
+    end
+    if (variant == 1) begin
+      expect_compl(name, 1, 112, StatusOk);
+      expect_counts(name, 1, 40, 0, 0, 1);
+      if (load_error_cycle.size() != 1 || load_error_cycle[0] > compl_cycle[0]) begin
+        fail($sformatf("%s: read error not seen while frame 1 ran", name));
+      end
+    end
+    if (variant == 2) begin
+      int setups;
+      expect_compl(name, 1, 112, StatusPartFault);
+      if (refusals != 1 || promote_cycle.size() < 2 || refusal_cycle > promote_cycle[1]
+          || refusal_cycle > compl_cycle[0]) begin
+        fail($sformatf("%s: refusal not made while frame 1 ran", name));
+      end
+      setups = 0;
+      foreach (step_log[i]) if (step_log[i].kind == StepSetup) setups++;
+      if (setups != 2) fail($sformatf("%s: %0d SETUP steps, frame 2 must run none", name, setups));
+      if (client_clears != 1 || clear_cycle[0] < compl_cycle[0]) begin
+        fail($sformatf("%s: tracks must be cleared once, after frame 1 completed", name));
+      end
+      // Tracks were cleared, so frame 3 predicts nothing and births all three
+      expect_counts(name, 2, 0, 3, 0, 0);
+    end
+    $display("%s: frame 1 completed at %0d, frame 2 with status %0d", name, compl_cycle[0],
+             compl_log[1].status);
+  endtask
+
+  task automatic test_next_errors();
+    run_next_error(0, 0);
+    run_next_error(1, 0);
+    run_next_error(2, 0);
+    run_next_error(1, 1);
+    run_next_error(2, 1);
+  endtask
+
+  // Frame n ends early while the list of frame n+1 is loaded, or still
+  // loading. Only frame n's buffer is cleared and frame n+1 runs normally
+  // on its own list: its 12 detections (or the first 16 of 150) are born
+  // into the cleared partition.
+  task automatic run_end_with_next(int variant);
+    string name;
+    int    count;
+    name  = (variant == 0) ? "budget, next loaded" : (variant == 1) ? "fault, next loaded"
+                                                   : "budget, next loading";
+    count = (variant == 2) ? 150 : 12;
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35, 36, 37, 38, 39});
+    step_delay   = 30;
+    latency_low  = (variant == 2) ? 30 : 10;
+    latency_high = (variant == 2) ? 40 : 20;
+    // A budget of 760 passes in the third UPDATE step, one of 200 in the
+    // fourth PREDICT step
+    base_desc(121, 64'h0001_2000, 4, 64'h0001_8000, 16,
+              (variant == 1) ? 0 : (variant == 2) ? 200 : 760);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 4, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(122, 64'h0001_3000, count, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, count, -1);
+    push_desc(64'h0001_0040, default_params());
+    if (variant == 1) begin
+      wait (step_valid && step_req.kind == StepGate && step_req.slot == 36);
+      @(negedge clk);
+      access_refused = 1'b1;
+      @(negedge clk);
+      access_refused = 1'b0;
+    end
+    wait_completions(2, 40_000, name);
+    expect_compl(name, 0, 121, (variant == 1) ? StatusPartFault : StatusBudget);
+    expect_compl(name, 1, 122, StatusOk);
+    expect_counts(name, 1, 0, (count < 16) ? count : 16, (count < 16) ? 0 : count - 16, 0);
+    if (load_start_cycle.size() != 2 || clear_mask.size() != 1) begin
+      fail($sformatf("%s: %0d loads, %0d clears", name, load_start_cycle.size(), clear_mask.size()));
+      return;
+    end
+    if (clear_mask[0] != ovf_buffer_mask_t'(1) << load_start_buffer[0]) begin
+      fail($sformatf("%s: clear of buffers %b, frame 1 owns buffer %0d", name, clear_mask[0],
+                     load_start_buffer[0]));
+    end
+    if (variant != 2 && promote_loaded.size() > 1 && !promote_loaded[1]) begin
+      fail($sformatf("%s: the next list was not in before the end", name));
+    end
+    // The ended frame's reads are done, so the next list does not hold its
+    // completion
+    if (variant == 2 && (!clear_loading[0] || !compl_loading[0])) begin
+      fail($sformatf("%s: the end or its completion came after the next list was in", name));
+    end
+  endtask
+
+  task automatic test_end_with_next();
+    run_end_with_next(0);
+    run_end_with_next(1);
+    run_end_with_next(2);
+  endtask
+
+  // Soft reset while frame 2's list loads beside frame 1: ABORTED for both
+  // and for the queued one, no beat of the dropped list reaches a buffer,
+  // both buffers are empty afterwards and a push after the reset runs.
+  task automatic test_reset_next_load();
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35});
+    step_delay   = 60;
+    latency_low  = 30;
+    latency_high = 40;
+    base_desc(131, 64'h0001_2000, 5, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 5, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(132, 64'h0001_3000, 150, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 150, -1);
+    push_desc(64'h0001_0040, default_params());
+    base_desc(133, 64'h0001_4000, 2, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0080);
+    push_desc(64'h0001_0080, default_params());
+    wait (load_start_cycle.size() == 2);
+    wait (beats_loaded >= 40);
+    @(negedge clk);
+    if (!u_dut.run_valid_q || u_dut.run_phase_q.name() == "RunBirth") begin
+      fail("reset next load: frame 1 no longer before its BIRTH pass");
+    end
+    soft_reset = 1'b1;
+    @(negedge clk);
+    soft_reset = 1'b0;
+    repeat (2) @(negedge clk);
+    window_rd_beats   = 0;
+    window_load_beats = 0;
+    window_writes     = 0;
+    window_open       = 1'b1;
+    wait (!soft_reset_busy);
+    window_open = 1'b0;
+    repeat (2) @(posedge clk);
+    if (compl_log.size() != 3) begin
+      fail($sformatf("reset next load: %0d completions, expected 3", compl_log.size()));
+    end
+    expect_compl("reset next load", 0, 131, StatusAborted);
+    expect_compl("reset next load", 1, 132, StatusAborted);
+    expect_compl("reset next load", 2, 0, StatusAborted);
+    if (window_rd_beats == 0 || window_load_beats != 0 || window_writes != 0) begin
+      fail($sformatf("reset next load: %0d beats after the reset, %0d reached the store, %0d written",
+                     window_rd_beats, window_load_beats, window_writes));
+    end
+    if (u_store.stored_q[0] != '0 || u_store.stored_q[1] != '0) fail("reset next load: a buffer kept its list");
+    base_desc(134, 64'h0001_4000, 4, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0800);
+    write_dets(64'h0001_4000, 4, -1);
+    push_desc(64'h0001_0800, default_params());
+    wait_completions(4, 10_000, "reset next load");
+    expect_compl("reset next load", 3, 134, StatusOk);
+    expect_counts("reset next load", 3, 0, 4, 0, 0);
+    $display("reset next load: %0d beats of the dropped list returned after the reset", window_rd_beats);
+  endtask
+
   // WATCHDOG
   initial begin
     #20_000_000;
@@ -1428,6 +1855,10 @@ module tb_frame;
     test_full_partition();
     test_global_enable();
     test_step_gaps();
+    test_next_load_beside_passes();
+    test_next_errors();
+    test_end_with_next();
+    test_reset_next_load();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
