@@ -6,7 +6,8 @@ worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the cycle budgets. Each row
 below is a fault that was shown with a failing case, the change made to the
 plan, and the test or run that covers it. A second reading of the plan added
-rows R2-1 to R2-5.
+rows R2-1 to R2-5, and the review of the change to deferred acceptance over
+candidate lists added the DA rows.
 
 .. list-table::
    :header-rows: 1
@@ -166,3 +167,29 @@ rows R2-1 to R2-5.
        commit is refused while the client has a descriptor queued.
      - ``test-review`` scene ``disable_queued``; ``test-host`` case
        ``commit``.
+   * - DA-2
+     - Holder entries carried a frame tag. Software may repeat tags and an
+       internal count wraps, so frame n can leave detection 12 held by slot
+       40 at d^2 0.5 and, in frame n+1, slot 41 passes only with detection 12
+       at 2.0. The stale entry wins, slot 41 misses and detection 12 is also
+       born.
+     - high
+     - No tag. A holder entry counts only while the detection's held bit is
+       set, and the held bits of a client, kept in flops, are cleared in one
+       cycle when its GATE pass starts.
+     - ``test-assoc`` scene ``da2_held_then_contested``: detection 12 held
+       by slot 40 in one frame, taken by slot 41 at a larger distance in the
+       next and handed back in the third, each against the model.
+   * - DA-3
+     - The worst target frame was budgeted at 175,000 cycles. Every track
+       can still hit after thousands of refused proposals, and hit tentative
+       tracks deleted at age N free their slots for 512 births, which puts
+       the frame near 196,000 cycles on the step budgets. GATE at 111 cycles
+       or BIRTH at 61 alone passes 200,000.
+     - high
+     - The budget counts 8,192 proposals and 512 births. GATE must reach 90
+       cycles and BIRTH 50 a birth, or other steps win the cycles back.
+     - ``test-perf`` scenes ``chain_hits`` (every track hit after 6,016
+       proposals), ``chain_births`` (the same with 512 births),
+       ``shared_window`` (7,696 proposals) and the contending, spread and
+       clustered frames, each against 200,000 cycles.

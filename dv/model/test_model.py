@@ -6,6 +6,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import assoc_ref as ar  # noqa: E402
 import ovf_model as om  # noqa: E402
 
 WINDOW = om.Partition(0, 7, 0x10000, 0x1FFFF)
@@ -63,6 +64,16 @@ class Association(unittest.TestCase):
                  for s in range(6) for d in range(6) if rng.random() < 0.5]
         m = om.greedy(pairs)
         self.assertEqual(len({p.index for p in m.values()}), len(m))
+
+
+    def test_equals_reference(self):
+        # Random and directed pair sets, ties included, against the
+        # separately written greedy reference
+        for ps in ar.generate(7, 300):
+            pairs = [om.Pair(s, d, ar.d2_value(b)) for s, d, b in ps.pairs
+                     if s not in ps.flagged]
+            got = {s: p.index for s, p in om.greedy(pairs).items()}
+            self.assertEqual(got, ar.greedy_reference(ps), ps.kind)
 
 
 class Counters(unittest.TestCase):

@@ -24,7 +24,7 @@ MULTI_TB_BUILD ?= $(E2E_BUILD)
 MULTI_BIN      := $(MULTI_TB_BUILD)/tb/obj/Vovf_tb_top
 MULTI_ARGS     ?=
 
-.PHONY: multi-tb test-multi-self test-multi fairshare perf
+.PHONY: multi-tb test-multi-self test-multi fairshare
 
 multi-tb:
 	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(MULTI_TB_BUILD) TB_JOBS=$(E2E_JOBS)
@@ -40,9 +40,6 @@ fairshare: multi-tb
 	python3 dv/tests/run_multi.py --group fairshare --build $(MULTI_BUILD) --bin $(MULTI_BIN) \
 	  --jobs $(E2E_JOBS) --max-cycles 6000000 $(MULTI_ARGS)
 
-perf: multi-tb
-	python3 dv/tests/run_multi.py --group perf --build $(MULTI_BUILD) --bin $(MULTI_BIN) \
-	  --jobs $(E2E_JOBS) $(MULTI_ARGS)
 
 # Directed cases of the second plan review. review-long holds the runs of
 # a minute or more and is left out of CI.
@@ -51,15 +48,41 @@ REVIEW_TB_BUILD ?= $(MULTI_TB_BUILD)
 REVIEW_BIN      := $(REVIEW_TB_BUILD)/tb/obj/Vovf_tb_top
 REVIEW_ARGS     ?=
 
-.PHONY: review-tb test-review review-long
+.PHONY: review-tb test-review review-long test-assoc
 
 review-tb:
 	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(REVIEW_TB_BUILD) TB_JOBS=$(E2E_JOBS)
 
-test-review: review-tb
+test-review: review-tb test-assoc test-perf
 	python3 dv/tests/run_multi.py --group review --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
 	  --jobs $(E2E_JOBS) $(REVIEW_ARGS)
 
 review-long: review-tb
 	python3 dv/tests/run_multi.py --group review-long --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
 	  --jobs $(E2E_JOBS) --max-cycles 6000000 $(REVIEW_ARGS)
+
+# Association cases on the default build: charge beside flooders, a held
+# detection contested in the next frame, and windows past 32 candidates.
+test-assoc: review-tb
+	python3 dv/model/assoc_ref.py --self-test
+	python3 dv/tests/run_multi.py --group assoc --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
+	  --jobs $(E2E_JOBS) $(REVIEW_ARGS)
+
+# Frame-time cases. They run on a one-client build so that the client owns
+# all 512 slots and the births of the measured frame fill the free ones.
+PERF_BUILD    ?= $(MULTI_BUILD)
+PERF_TB_BUILD ?= $(MULTI_TB_BUILD)
+PERF_BIN      := $(PERF_TB_BUILD)/tb/solo/obj/Vovf_tb_top
+PERF_ARGS     ?=
+
+.PHONY: perf-tb test-perf perf
+
+perf-tb:
+	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(PERF_TB_BUILD) TB_VARIANT=solo \
+	  TB_PARAMS_solo=-GClients=1 TB_JOBS=$(E2E_JOBS)
+
+test-perf: perf-tb
+	python3 dv/tests/run_multi.py --group perf --build $(PERF_BUILD) --bin $(PERF_BIN) \
+	  --jobs $(E2E_JOBS) --max-cycles 6000000 $(PERF_ARGS)
+
+perf: test-perf

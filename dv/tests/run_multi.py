@@ -10,10 +10,12 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "model"))
 import ovf_model as om  # noqa: E402
 import run_e2e as e2e  # noqa: E402
+import scenarios_assoc as sa  # noqa: E402
 import scenarios_multi as sm  # noqa: E402
 import scenarios_review as sr  # noqa: E402
 
 sm.GROUPS.update(sr.GROUPS)
+sm.GROUPS.update(sa.GROUPS)
 
 LATENCY_FACTOR = 4
 LATENCY_SLACK = 2000
@@ -265,6 +267,10 @@ def check_perf(result):
     cycles = row["compl"] - row["push"]
     lines = [f"frame time {cycles} cycles (limit {meta['limit']}), charge {row['words'][5]}, "
              f"at most {meta['max_window_dets']} detections in a window"]
+    if "proposals" in meta:
+        lines.append(f"{meta['tracks']} tracks, {meta['pairs']} passing pairs, "
+                     f"{meta['proposals']} proposals, {meta['rescans']} rescans, "
+                     f"{meta['hits']} hits, {meta['births']} births, {meta['dropped']} dropped")
     for cnt in result["log"]["counters"][:2 * len(result["table"])]:
         if cnt[0] != meta["client"]:
             continue

@@ -767,55 +767,6 @@ PERF_LIMIT = 200_000
 PERF_PARAMS = dict(p0_pos=0.05, p0_vel=0.25, p0_acc=0.25, q=0.1, mnk=0x332)
 
 
-def perf(name, clustered):
-    s = MultiScene(name, 330 + clustered, latency=(20, 60), stall=20)
-    s.meta = dict(kind="perf", client=0, limit=PERF_LIMIT)
-    c = 0
-    for o, (first, last) in ((3, (448, 511)), (2, (384, 447)), (1, (256, 383))):
-        s.stage(o, first, last, *window(o))
-        if s.write(om.REG_COMMIT, o):
-            raise ScenarioError("perf: commit refused")
-    s.setup_client(c, first=0, last=PERF_TRACKS - 1, params=PERF_PARAMS)
-    rng = np.random.default_rng(331)
-    if clustered:
-        bands = PERF_TRACKS // 8
-        ranges = [12.0 + 5.5 * (k // 8) for k in range(PERF_TRACKS)]
-        azimuths = [-1.2 + 0.34 * (k % 8) for k in range(PERF_TRACKS)]
-    else:
-        ranges = list(np.linspace(10.0, 190.0, PERF_TRACKS))
-        azimuths = list(rng.uniform(-1.2, 1.2, PERF_TRACKS))
-    truth = sort_dets([(r, a, 0.0) for r, a in zip(ranges, azimuths)])
-    s.comment("births of every track")
-    s.frame(c, truth, dt=0.05, margins=False)
-    s.wait_client(c)
-    if len(s.model.tracks[c].tracks) != PERF_TRACKS:
-        raise ScenarioError("perf: births did not fill the partition")
-
-    dets = [(r + rng.normal(0, 0.05), a + rng.normal(0, 0.003), rng.normal(0, 0.05))
-            for r, a, _ in truth]
-    extra = PERF_DETS - len(dets)
-    if clustered:
-        for k in range(extra):
-            band = k % bands
-            dets.append((12.0 + 5.5 * band + rng.uniform(-0.2, 0.2), rng.uniform(-1.3, 1.3),
-                         rng.uniform(-5, 5)))
-    else:
-        for _ in range(extra):
-            dets.append((rng.uniform(6.0, 194.0), rng.uniform(-1.3, 1.3), rng.uniform(-5, 5)))
-    dets = sort_dets(dets)
-    crowd = window_load(s, c, dets, dt=0.05)
-    s.meta["max_window_dets"] = crowd
-    if crowd > PERF_WINDOW_DETS:
-        raise ScenarioError(f"perf: {crowd} detections in one window")
-    s.comment(f"measured frame, at most {crowd} detections in a window")
-    s.cmds.append("log_counters")
-    res = s.frame(c, dets, dt=0.05, margins=False)
-    s.meta["measured_tag"] = res.tag
-    s.wait_client(c)
-    s.cmds.append("log_counters")
-    return s
-
-
 def window_load(s, c, dets, dt):
     """Largest number of detections in any track's range window."""
     ar = om.Arith(np.float64)
@@ -854,10 +805,6 @@ GROUPS = {
     "fairshare": {
         "fair_normal": lambda: [fairshare("fair_normal", False)],
         "fair_wide": lambda: [fairshare("fair_wide", True)],
-    },
-    "perf": {
-        "perf_spread": lambda: [perf("perf_spread", False)],
-        "perf_clustered": lambda: [perf("perf_clustered", True)],
     },
 }
 

@@ -1,5 +1,4 @@
 import copy
-import math
 import sys
 from pathlib import Path
 
@@ -80,89 +79,6 @@ class ReviewScene(MultiScene):
                                     f"pushed at {pushes[k]}")
                     break
         return problems
-
-
-# CONTENDING TRACKS
-CONTEND_DETS_PER_WINDOW = 32
-CONTEND_DT = 0.05
-CONTEND_GATE_LOW = 0.05    # d2 of the nearest detection of a group
-CONTEND_GATE_HIGH = 15.0   # d2 of the farthest, below GAMMA 16 by far more than the margin
-
-
-def group_prediction(s, c, slot, dt):
-    """Predicted measurement and innovation covariance of one track."""
-    ar = om.Arith(np.float64)
-    params = s.model.params[c]
-    trk = s.model.tracks[c].tracks[slot]
-    A, Q = ar.transition(dt, 1.0, 0.0, om.f32(params[3]))
-    xp = A @ trk.x
-    Pp = A @ trk.P @ A.T + Q
-    _, h, H = ar.measure(xp, 0.0, 0.0)
-    R = np.diag([om.f32(params[0]), om.f32(params[1]), om.f32(params[2])])
-    return h, H @ Pp @ H.T + R
-
-
-def contending_dets(h, S, count):
-    """count detections on one line through the prediction h, at distances
-    spaced by a constant ratio so that no two are near a tie."""
-    u = np.array([math.sqrt(S[0, 0]), 0.5 * math.sqrt(S[1, 1]), 0.3 * math.sqrt(S[2, 2])])
-    norm = float(u @ np.linalg.solve(S, u))
-    d2 = np.geomspace(CONTEND_GATE_LOW, CONTEND_GATE_HIGH, count)
-    dets = []
-    for k, value in enumerate(d2):
-        sign = 1.0 if k % 2 == 0 else -1.0
-        y = sign * math.sqrt(value / norm) * u
-        dets.append(tuple(float(v) for v in h + y))
-    return dets
-
-
-def contend(name, groups, per_group, seed):
-    """groups of per_group identical tracks. Every track of a group sees the
-    same detections in its window and ranks them in the same order, so the
-    greedy association takes per_group rounds and every loser rescans."""
-    tracks = groups * per_group
-    s = ReviewScene(name, seed, latency=(20, 60), stall=20)
-    s.meta = dict(kind="perf", client=0, limit=sm.PERF_LIMIT)
-    c = 0
-    for o, (first, last) in ((3, (448, 511)), (2, (384, 447)), (1, (256, 383))):
-        s.stage(o, first, last, *window(o))
-        if s.write(om.REG_COMMIT, o):
-            raise ScenarioError(f"{name}: commit refused")
-    s.setup_client(c, first=0, last=tracks - 1, params=sm.PERF_PARAMS)
-    spacing = 170.0 / groups
-    centres = [(12.0 + spacing * g, -0.9 + 1.8 * g / max(groups - 1, 1)) for g in range(groups)]
-    births = sort_dets([(r, a, 0.0) for r, a in centres for _ in range(per_group)])
-    s.comment(f"births of {groups} groups of {per_group} identical tracks")
-    s.frame(c, births, dt=CONTEND_DT, margins=False)
-    s.wait_client(c)
-    if len(s.model.tracks[c].tracks) != tracks:
-        raise ScenarioError(f"{name}: births did not fill the partition")
-
-    dets = []
-    for g in range(groups):
-        h, S = group_prediction(s, c, g * per_group, CONTEND_DT)
-        dets += contending_dets(h, S, CONTEND_DETS_PER_WINDOW)
-    # Fill up to the full list with detections that no window holds
-    rng = np.random.default_rng(seed)
-    fill = sm.PERF_DETS - len(dets)
-    gaps = [(r + 4.0, r + spacing - 4.0) for r, _ in centres]
-    for k in range(fill):
-        lo, hi = gaps[k % len(gaps)]
-        dets.append((rng.uniform(lo, hi), rng.uniform(-1.3, 1.3), rng.uniform(-5, 5)))
-    dets = sort_dets(dets)
-    crowd = sm.window_load(s, c, dets, dt=CONTEND_DT)
-    s.meta["max_window_dets"] = crowd
-    if crowd != CONTEND_DETS_PER_WINDOW:
-        raise ScenarioError(f"{name}: {crowd} detections in the fullest window")
-    s.comment(f"measured frame, {crowd} detections in every window")
-    s.cmds.append("log_counters")
-    res = s.frame(c, dets, dt=CONTEND_DT)
-    if len(res.matches) != tracks:
-        raise ScenarioError(f"{name}: {len(res.matches)} of {tracks} tracks associated")
-    s.meta["measured_tag"] = res.tag
-    s.wait_client(c)
-    s.cmds.append("log_counters")
-    return s
 
 
 # FAIR SHARE WITH A SMALL PARTITION
@@ -379,13 +295,11 @@ def disable_queued(name="disable_queued", seed=344):
 # REGISTRY
 GROUPS = {
     "review": {
-        "contend_32x8": lambda: [contend("contend_32x8", 32, 8, 345)],
         "param_copy_late": lambda: [param_copy_late()],
         "capacity_review": lambda: [capacity_review()],
         "disable_queued": lambda: [disable_queued()],
     },
     "review-long": {
-        "contend_8x32": lambda: [contend("contend_8x32", 8, 32, 346)],
         "fair_small_partition": lambda: [fair_small_partition()],
     },
 }
