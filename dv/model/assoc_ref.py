@@ -239,22 +239,22 @@ def generate(seed, count):
 
 # VECTOR FILE
 def write_vectors(path, sets):
-    """One block per set: a header, the flagged slots, the pairs in a
-    shuffled order and the expected detection of every slot."""
-    rng = np.random.default_rng(len(sets))
+    """One block per set: a header with the expected proposal and rescan
+    counts, the flagged slots, every live track's passing pairs in list
+    order and the expected detection of every slot."""
     lines = []
     for n, ps in enumerate(sets):
         want = greedy_reference(ps)
         _, proposals, rescans = deferred_acceptance(ps)
-        lines.append(f"set {n} {ps.tracks} {ps.dets} {len(ps.pairs)} {proposals} {rescans}"
-                     f" {ps.kind}")
+        lines.append(f"set {n} {ps.tracks} {ps.dets} {proposals} {rescans} {ps.kind}")
         lines += [f"flag {slot}" for slot in sorted(ps.flagged)]
-        for k in rng.permutation(len(ps.pairs)):
-            slot, det, d2 = ps.pairs[k]
-            lines.append(f"pair {slot} {det} {d2:08x}")
+        for slot, entries in sorted(candidate_lists(ps).items()):
+            lines.append(f"list {slot} {len(entries)}")
+            lines += [f"entry {det} {d2:08x}" for d2, det in entries]
         for slot in range(ps.tracks):
             lines.append(f"expect {slot} {want.get(slot, NO_MATCH)}")
         lines.append("end")
+    lines.append("done")
     Path(path).write_text("\n".join(lines) + "\n")
 
 

@@ -61,6 +61,8 @@ review-long: review-tb
 	python3 dv/tests/run_multi.py --group review-long --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
 	  --jobs $(E2E_JOBS) --max-cycles 6000000 $(REVIEW_ARGS)
 
+include dv/unit/gate_match.mk
+
 # Association cases on the default build: charge beside flooders, a held
 # detection contested in the next frame, and windows past 32 candidates.
 test-assoc: review-tb
