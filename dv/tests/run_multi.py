@@ -2,7 +2,7 @@ import argparse
 import copy
 import json
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -377,6 +377,37 @@ def self_test_mutations(out, names):
     return ok
 
 
+# SCENES IN WORKER PROCESSES
+# Generating a scene and checking its log each run the model over every
+# frame, which takes most of a frame-time run, so both use the job count.
+def _build_one(job):
+    group, name, out = job
+    return sm.build(group, [name], out)
+
+
+def build_scenes(group, names, out, jobs):
+    if jobs <= 1 or len(names) <= 1:
+        return sm.build(group, names, out)
+    made = []
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        for part in pool.map(_build_one, [(group, name, out) for name in names]):
+            made += part
+    return made
+
+
+def _check_one(job):
+    name, out = job
+    log = out / f"{name}.log"
+    return name, (check(out / f"{name}.json", log) if log.exists() else None)
+
+
+def check_scenes(names, out, jobs):
+    if jobs <= 1 or len(names) <= 1:
+        return dict(map(_check_one, [(name, out) for name in names]))
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        return dict(pool.map(_check_one, [(name, out) for name in names]))
+
+
 # MAIN
 def main(argv):
     ap = argparse.ArgumentParser(description="Run the multi-client scenarios against the model.")
@@ -399,7 +430,7 @@ def main(argv):
         return 1
     build = Path(args.build)
     out = build / ("self" if args.self_test else args.group)
-    made = sm.build(args.group, names, out)
+    made = build_scenes(args.group, names, out, args.jobs)
     timing = {name: (0, 0.0) for name, _, _ in made}
 
     if args.self_test:
@@ -422,6 +453,7 @@ def main(argv):
     checks = len(made)
     results = {}
     known = e2e.known_failures()
+    checked = check_scenes([name for name, _, _ in made], out, args.jobs)
     for name, _, scene in made:
         log = out / f"{name}.log"
         rc, seconds = timing[name]
@@ -429,7 +461,7 @@ def main(argv):
             result = dict(problems=[f"no log {log}"], notes=[], stats=None, table={},
                           log=parse_log("/dev/null"), exp=dict(meta=scene.meta))
         else:
-            result = check(out / f"{name}.json", log)
+            result = checked[name]
         if rc != 0:
             result["problems"].insert(0, f"testbench exit code {rc} "
                                          f"(see {log.with_suffix('.out')})")
