@@ -86,12 +86,10 @@ def measured_frame(s, dets, margins=True, hits=None, births=None):
 
 
 # PREDICTIONS
-def prediction(s, slot, dt=FRAME_DT, c=0):
-    """Predicted measurement, innovation covariance and its factor of one
+def predict_track(params, trk, dt=FRAME_DT):
+    """Predicted measurement, innovation covariance and its factor of a
     track, in float64."""
     calc = om.Arith(np.float64)
-    params = s.model.params[c]
-    trk = s.model.tracks[c].tracks[slot]
     A, Q = calc.transition(dt, 1.0, 0.0, om.f32(params[3]))
     xp = A @ trk.x
     Pp = om.symmetric_from_upper(A @ trk.P @ A.T + Q)
@@ -99,6 +97,10 @@ def prediction(s, slot, dt=FRAME_DT, c=0):
     R = np.diag([om.f32(params[0]), om.f32(params[1]), om.f32(params[2])])
     S = H @ Pp @ H.T + R
     return h, S, calc.cholesky(S)
+
+
+def prediction(s, slot, dt=FRAME_DT, c=0):
+    return predict_track(s.model.params[c], s.model.tracks[c].tracks[slot], dt)
 
 
 def det_at(h, S, d2, direction):
@@ -184,14 +186,11 @@ def shared_window(name="shared_window", seed=347):
 
 
 # EVERY TRACK HIT AFTER MANY PROPOSALS
-# Groups of CHAIN_SIZE identical tracks along one ray, spaced by the window
-# half-width w. Block m of CHAIN_SIZE identical detections lies w/2 beyond
-# group m and w/2 short of group m + 1, so every window holds two blocks.
-# Group m prefers block m - 1 to its own, but block m - 1 is held by group
-# m - 1 at a smaller distance: every track proposes to the 16 detections of
-# the block below before its own block. The distances are set through the
-# Doppler residual. Own distances rise along the chain and the distance to
-# the block below lies half a step under the own distance.
+# Groups of 16 identical tracks lie along one ray, one window half-width
+# apart, and block m of 16 identical detections lies halfway between group m
+# and group m + 1, so every window holds two blocks. The Doppler residuals
+# make each group prefer the block below its own, which the group below
+# holds at a smaller distance, so every track is refused 16 times first.
 CHAIN_SIZE = 16
 CHAIN_GROUPS = FRAME_TRACKS // CHAIN_SIZE
 CHAIN_AZIMUTH = 0.2
@@ -201,32 +200,23 @@ CHAIN_STEP = 0.6           # own distance rise per group
 CHAIN_DOPPLER = -18.0      # Doppler of group 0
 
 
-def chain_factor(s, coasts):
-    """Innovation factor of a track of the chain at the measured frame. It
-    does not depend on range or radial speed along one ray."""
-    probe = om.ClientTracks()
-    p0p, p0v, p0a = (om.f32(s.model.params[0][w]) for w in (5, 6, 7))
+def chain_factor(params, coasts):
+    """Innovation factor of a chain track at the measured frame. Along one
+    ray it depends neither on range nor on radial speed."""
+    calc = om.Arith(np.float64)
+    p0p, p0v, p0a = (om.f32(params[w]) for w in (5, 6, 7))
     x = np.array([30.0 * math.cos(CHAIN_AZIMUTH), 0.0, 0.0, 30.0 * math.sin(CHAIN_AZIMUTH),
                   0.0, 0.0])
-    probe.tracks[0] = om.Track(0, om.TENTATIVE, 1, 0, 1, x,
-                               np.diag([p0p, p0v, p0a, p0p, p0v, p0a]))
-    saved = s.model.tracks[0]
-    s.model.tracks[0] = probe
-    try:
-        calc = om.Arith(np.float64)
-        A, Q = calc.transition(FRAME_DT, 1.0, 0.0, om.f32(s.model.params[0][3]))
-        trk = probe.tracks[0]
-        for _ in range(coasts):
-            trk.x = A @ trk.x
-            trk.P = om.symmetric_from_upper(A @ trk.P @ A.T + Q)
-        _, _, L = prediction(s, 0)
-    finally:
-        s.model.tracks[0] = saved
-    return L
+    P = np.diag([p0p, p0v, p0a, p0p, p0v, p0a])
+    A, Q = calc.transition(FRAME_DT, 1.0, 0.0, om.f32(params[3]))
+    for _ in range(coasts):
+        x = A @ x
+        P = om.symmetric_from_upper(A @ P @ A.T + Q)
+    return predict_track(params, om.Track(0, om.TENTATIVE, 1, 0, 1, x, P))[2]
 
 
 def chain_plan(L):
-    """Doppler of every group and of every block, and the range step."""
+    """Range step and the Doppler of every group."""
     step = 4.0 * float(L[0, 0])          # w = sqrt(GAMMA) * L11 with GAMMA 16
     offset = 0.5 * step / float(L[0, 0])
     floor = offset * offset
@@ -247,7 +237,7 @@ def chain_plan(L):
 def chain(name, seed, delete=False):
     s = frame_time_scene(name, seed, mnk=DELETE_MNK if delete else None)
     coasts = 1 if delete else 0
-    step, doppler = chain_plan(chain_factor(s, coasts))
+    step, doppler = chain_plan(chain_factor(s.model.params[0], coasts))
     travel = FRAME_DT * (coasts + 1)
     births = []
     for m, nu in enumerate(doppler):
