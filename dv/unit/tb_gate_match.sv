@@ -8,7 +8,7 @@ module tb_gate_match;
   localparam int unsigned StepCycles = 2_000;     // watchdog of one ASSOC step
   localparam int unsigned MaxSteps = 2_000;       // per set
   localparam int unsigned MaxBirths = 8;
-  localparam int unsigned StartGap = 4;           // idle cycles before each ASSOC start
+  localparam int unsigned StartGap = 4;           // idle cycles after a step ends
   localparam int NoMatch = -1;
 
   logic                                clk;
@@ -120,6 +120,7 @@ module tb_gate_match;
   int            expected       [Cfg.Tracks];
 
   int            errors = 0;
+  int            other_gap = 1;                   // cycles from done to the other slot event
   int            sets = 0;
   int            total_proposals = 0;
   int            total_rescans = 0;
@@ -282,10 +283,21 @@ module tb_gate_match;
                                                     proposals));
       step_proposals += int'(proposals);
       steps++;
+
+      // Another client's BIRTH step may start right after the ASSOC step
+      if (set_tracks < Cfg.Tracks) begin
+        repeat (other_gap) @(negedge clk);
+        slot_reset      = 1'b1;
+        slot_reset_slot = SlotWidth'(Cfg.Tracks - 1);
+        @(negedge clk);
+        slot_reset = 1'b0;
+      end
+
       if (rescan) begin
         rescans++;
         window_start[rescan_slot] += ListSize;
         load_window(int'(rescan_slot), filled);
+        repeat (StartGap) @(negedge clk);
         mark_list(int'(rescan_slot), filled);
       end else if (!more) begin
         finished = 1'b1;
@@ -357,6 +369,7 @@ module tb_gate_match;
     for (int c = 0; c < Cfg.Clients; c++) det_stored[c] = '0;
     slot_valid = '0;
     if (!$value$plusargs("VECTORS=%s", path)) path = "gate_match.vec";
+    void'($value$plusargs("OTHER_GAP=%d", other_gap));
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST FAILED: cannot open %s", path);
