@@ -19,6 +19,7 @@ module tb_engine;
   localparam int unsigned FinishUpdateLatency = 18;
   // Gate unit pacing
   localparam int unsigned GateMaxPending = 2;  // acknowledged batches without distances
+  localparam int unsigned AheadMaxPending = 3;  // the same for a gate that fills ahead
   localparam int unsigned GateLead = 8;  // step start to the first residual request
   localparam int unsigned GateTail = 3;  // last distance to gate_done
 
@@ -112,6 +113,9 @@ module tb_engine;
   int unsigned sincos_latency = MaxSincosLatency;
   int unsigned res_delay = ResidualLatency;
   int unsigned gate_lead = GateLead;
+  logic ahead = 1'b0;
+  int unsigned ahead_gap = 0;  // longest pause between two residual requests
+  int unsigned max_pending = GateMaxPending;
   logic [TrackRowWidth-1:0] mem[Slots][RowsPerSlot];
   int unsigned cycles_sum[string];
   int unsigned cycles_max[string];
@@ -343,7 +347,7 @@ module tb_engine;
       end
     end
     res_valid <= 1'b0;
-    while (gate_pending >= GateMaxPending) begin
+    while (gate_pending >= max_pending) begin
       @(posedge clk);
     end
     batch_valid <= 1'b1;
@@ -351,6 +355,76 @@ module tb_engine;
     batch_last  <= b.last;
     do @(posedge clk); while (!batch_ack);
     batch_valid <= 1'b0;
+  endtask
+
+  // A gate that fills ahead requests the residuals of a batch right after those
+  // of the batch before, but those of batch n only from the acknowledge of
+  // batch n-2 on. Each residual reaches the latches res_delay cycles after its
+  // request, and a batch is presented once its residuals are in. Random pauses
+  // between requests move the residuals of the next batch around the
+  // acknowledge of the current one.
+  typedef struct {
+    int unsigned         at;
+    logic [LaneWidth-1:0] lane;
+    f32_t                y[3];
+  } res_write_t;
+
+  res_write_t res_writes[$];
+  logic       res_driven = 1'b0;
+
+  always @(posedge clk) begin
+    res_driven <= 1'b0;
+    if (res_writes.size() != 0 && res_writes[0].at == cycle + 1) begin
+      res_driven    <= 1'b1;
+      res_valid     <= 1'b1;
+      res.y[0]      <= res_writes[0].y[0];
+      res.y[1]      <= res_writes[0].y[1];
+      res.y[2]      <= res_writes[0].y[2];
+      res.lane      <= res_writes[0].lane;
+      res.all_lanes <= 1'b0;
+      void'(res_writes.pop_front());
+    end else if (res_driven) begin
+      res_valid <= 1'b0;
+    end
+  end
+
+  task automatic offer_ahead(input batch_t offers[$]);
+    int unsigned acked = 0;
+    int unsigned request = 0;
+    int unsigned filled[$];
+    fork
+      begin
+        foreach (offers[n]) begin
+          while (n >= 2 && acked + 1 < n) begin
+            @(posedge clk);
+          end
+          if (request < cycle + 1) begin
+            request = cycle + 1;
+          end
+          for (int l = 0; l < NumLanes; l++) begin
+            if (offers[n].mask[l]) begin
+              res_writes.push_back('{at: request + res_delay, lane: LaneWidth'(l),
+                                     y: offers[n].y[l]});
+              request += 1 + $urandom_range(ahead_gap);
+            end
+          end
+          filled.push_back(res_writes[$].at);
+        end
+      end
+      begin
+        foreach (offers[n]) begin
+          while (filled.size() <= n || cycle < filled[n] || gate_pending >= max_pending) begin
+            @(posedge clk);
+          end
+          batch_valid <= 1'b1;
+          batch_mask  <= offers[n].mask;
+          batch_last  <= offers[n].last;
+          do @(posedge clk); while (!batch_ack);
+          batch_valid <= 1'b0;
+          acked++;
+        end
+      end
+    join
   endtask
 
   task automatic gate_done_pulse();
@@ -386,8 +460,12 @@ module tb_engine;
             end
           end
           begin
-            foreach (offers[n]) begin
-              offer_batch(offers[n], 1'b0);
+            if (ahead) begin
+              offer_ahead(offers);
+            end else begin
+              foreach (offers[n]) begin
+                offer_batch(offers[n], 1'b0);
+              end
             end
           end
         join
@@ -408,7 +486,7 @@ module tb_engine;
           gate_done_pulse();
         end
       end
-      StepPick: begin
+      StepAssoc: begin
         repeat (2) @(posedge clk);
         gate_done_pulse();
       end
@@ -457,7 +535,7 @@ module tb_engine;
 
   // STEPS
   function automatic string step_label(input ovf_step_req_t req);
-    string names[Kinds] = '{"SETUP", "PREDICT", "GATE", "PICK", "UPDATE", "BIRTH"};
+    string names[Kinds] = '{"SETUP", "PREDICT", "GATE", "ASSOC", "UPDATE", "BIRTH"};
     int candidates = 0;
     if (req.kind == StepGate) begin
       foreach (batches[n]) begin
@@ -588,15 +666,15 @@ module tb_engine;
         "chkgate": begin
           code = $fscanf(fd, "%d %d", a, b);
           checks++;
-          if (last_rsp.gate_more != a[0] || last_rsp.gate_hit != b[0]) begin
+          if (last_rsp.gate_more != a[0] || last_rsp.rescan != b[0]) begin
             fail("GATE response");
           end
         end
-        "chkmatch": begin
+        "chkassoc": begin
           code = $fscanf(fd, "%d", a);
           checks++;
-          if (last_rsp.matched != a[0]) begin
-            fail("PICK response");
+          if (last_rsp.proposals != ProposalWidth'(a)) begin
+            fail("ASSOC response");
           end
         end
         "chkfin": begin
@@ -635,8 +713,8 @@ module tb_engine;
           next_gate_rsp.det_index = a;
           next_gate_rsp.distance = b;
           next_gate_rsp.more = c[0];
-          next_gate_rsp.hit = d[0];
-          next_gate_rsp.matched = e[0];
+          next_gate_rsp.rescan = d[0];
+          next_gate_rsp.proposals = ProposalWidth'(e);
         end
         "birth": begin
           code = $fscanf(fd, "%h %h %h %d", a, b, c, d);
@@ -663,7 +741,7 @@ module tb_engine;
     budget["SETUP"]        = 150;
     budget["PREDICT"]      = 240;
     budget["GATE 32 cand"] = 90;
-    budget["PICK"]         = 10;
+    budget["ASSOC"]        = 10;
     budget["UPDATE hit"]   = 240;
     budget["UPDATE miss"]  = 40;
     budget["BIRTH"]        = 50;
@@ -682,6 +760,11 @@ module tb_engine;
       rsqrt_latency  = UnitRsqrtLatency;
       sqrt_latency   = UnitSqrtLatency;
       sincos_latency = UnitSincosLatency;
+    end
+    if ($test$plusargs("ahead")) begin
+      void'($value$plusargs("ahead=%d", ahead_gap));
+      ahead       = 1'b1;
+      max_pending = AheadMaxPending;
     end
     if ($test$plusargs("fast_gate")) begin
       res_delay = 0;

@@ -178,8 +178,8 @@ PREDICT:
 
   # A (P A^T) plus Q, the model call starts early in it
 .for k in KORDER
-.for j in ([1, 2, 4, 5, 0, 3] if k == 2 else range(6))
-  fma={[i for i in ROWS if i % 3 <= k % 3]} d={N+j} a={AR+k} b=bus c={'zero' if k == 2 else N+j} bus=lane({k},{M+j}) {'call=MODEL' if (k, j) == (5, 3) else ''}
+.for j in [1, 2, 4, 5, 0, 3]
+  fma={[i for i in ROWS if i % 3 <= k % 3]} d={N+j} a={AR+k} b=bus c={'zero' if k == 2 else N+j} bus=lane({k},{M+j}) {'call=MODEL' if (k, j) == (5, 2) else ''}
 .if (k, j) == (2, 5)
   fma=6 d={M+0} a=bus b=one c={M+0} bus=const(CTX)
   fma=6 d={M+3} a=bus b=one c={M+3} bus=const(CTY)
@@ -309,15 +309,17 @@ PREDICT:
 .def GU2 lambda b: 6 * b + 4
 .def GU3 lambda b: 6 * b + 5
 .def GV3 lambda b: 12 + b
-# u = M y by dependency level, then d2 = |u|^2. Every latch word is read in
-# the first two levels, before the next batch is acknowledged.
-.def GL0 lambda b: ['fma=all d=%d a=y0 b=bus c=zero bus=I11' % GU1(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M21' % GT2(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M31' % GT3(b), 'fma=all d=%d a=y2 b=bus c=zero bus=I33' % GV3(b)]
-.def GL1 lambda b: ['fma=all d=%d a=y1 b=bus c=%d bus=I22' % (GU2(b), GT2(b)), 'fma=all d=%d a=y1 b=bus c=%d bus=M32' % (GT3(b), GT3(b)), 'fma=all d=%d a=%d b=%d c=zero' % (GD(b), GU1(b), GU1(b))]
-.def GL2 lambda b: ['fma=all d=%d a=%d b=one c=%d' % (GU3(b), GT3(b), GV3(b)), 'fma=all d=%d a=%d b=%d c=%d' % (GD(b), GU2(b), GU2(b), GD(b))]
-.def GL3 lambda b: ['fma=all d=%d a=%d b=%d c=%d dist' % (GD(b), GU3(b), GU3(b), GD(b))]
-# Second half of batch p beside the first half of batch n
-.def OVERLAP lambda n, p: GL0(n) + GL2(p) + GL1(n) + GL3(p)
-.def DRAIN lambda n: GL2(n) + GL3(n)
+# u = M y, then d2 = |u|^2. The first level reads y0 and y2, the second y1.
+.def GA lambda b: ['fma=all d=%d a=y0 b=bus c=zero bus=I11' % GU1(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M21' % GT2(b), 'fma=all d=%d a=y0 b=bus c=zero bus=M31' % GT3(b), 'fma=all d=%d a=y2 b=bus c=zero bus=I33' % GV3(b)]
+.def GB lambda b: ['fma=all d=%d a=y1 b=bus c=%d bus=I22' % (GU2(b), GT2(b)), 'fma=all d=%d a=y1 b=bus c=%d bus=M32' % (GT3(b), GT3(b)), 'fma=all d=%d a=%d b=%d c=zero' % (GD(b), GU1(b), GU1(b))]
+.def GC lambda b: ['fma=all d=%d a=%d b=one c=%d' % (GU3(b), GT3(b), GV3(b)), 'fma=all d=%d a=%d b=%d c=%d' % (GD(b), GU2(b), GU2(b), GD(b))]
+.def GE lambda b: ['fma=all d=%d a=%d b=%d c=%d dist' % (GD(b), GU3(b), GU3(b), GD(b))]
+# One batch every ten instructions without a stall: batch n beside the end of
+# batch p. The acknowledge rides on the first instruction, which reads its
+# latch set directly.
+.def BODY lambda n, p: GA(n)[:3] + GC(p) + GA(n)[3:] + GB(n) + GE(p)
+.def FIRST lambda n: GA(n) + GB(n)
+.def DRAIN lambda n: GC(n) + GE(n)
 
 GATE:
   trd=(11,1)
@@ -325,39 +327,39 @@ GATE:
 
   # batches
   wbatch=GATE_END
-  wlast=GATE_LAST_0 ack
-.for op in GL0(0) + GL1(0)
+  {FIRST(0)[0]} wlast=GATE_LAST_0 ack
+.for op in FIRST(0)[1:]
   {op}
 .end
 GATE_LOOP:
-  wlast=GATE_LAST_1 ack
-.for op in OVERLAP(1, 0)
+  {BODY(1, 0)[0]} wlast=GATE_LAST_1 ack
+.for op in BODY(1, 0)[1:]
   {op}
 .end
-  wlast=GATE_LAST_2 ack
-.for op in OVERLAP(0, 1)[:-1]
+  {BODY(0, 1)[0]} wlast=GATE_LAST_2 ack
+.for op in BODY(0, 1)[1:-1]
   {op}
 .end
-  {OVERLAP(0, 1)[-1]} jmp=GATE_LOOP
+  {BODY(0, 1)[-1]} jmp=GATE_LOOP
 GATE_LAST_0:
-.for op in (GL0(0) + GL1(0) + DRAIN(0))[:-1]
+.for op in (FIRST(0) + DRAIN(0))[1:-1]
   {op}
 .end
   {DRAIN(0)[-1]} jmp=GATE_END
 GATE_LAST_1:
-.for op in (OVERLAP(1, 0) + DRAIN(1))[:-1]
+.for op in (BODY(1, 0) + DRAIN(1))[1:-1]
   {op}
 .end
   {DRAIN(1)[-1]} jmp=GATE_END
 GATE_LAST_2:
-.for op in OVERLAP(0, 1) + DRAIN(0)
+.for op in (BODY(0, 1) + DRAIN(0))[1:]
   {op}
 .end
 GATE_END:
   gend
 
 #############################################################################
-PICK:
+ASSOC:
   gend
 
 #############################################################################
@@ -378,114 +380,127 @@ PICK:
 .def UTC 40
 .def UTD 41
 # Jacobian and factor words in the row buffers after the load
-.def UJ lambda q: buf(3, q) if q < 4 else buf(0, q - 4)
+.def UJ lambda q: 'buf(3,%d)' % q if q < 4 else 'buf(0,%d)' % (q - 4)
+.def PHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UT + r, UP + HROW[r][t][0], 'zero' if t == 0 else UT + r, UJ(HROW[r][t][1]))
+# Row transfers of the load and the store, and terms of the update
+.def UREFILL lambda w: {11: 'trd=(4,1)', 15: 'trd=(5,2)', 19: 'trd=(6,1)', 23: 'trd=(7,2)', 27: 'trd=(11,1)', 30: 'trd=(1,2)'}.get(w, '')
+.def UMOV lambda w: 'mov=%d d=%d bus=buf(%d,%d)' % (cov_ij(w)[0], UP + cov_ij(w)[1], 1 + (w // 4) % 2, w % 4) if cov_ij(w)[0] == cov_ij(w)[1] else 'mov=[%d,%d] d=%d x=(%d,%d) bus=buf(%d,%d)' % (cov_ij(w)[0], cov_ij(w)[1], UP + cov_ij(w)[1], cov_ij(w)[1], UP + cov_ij(w)[0], 1 + (w // 4) % 2, w % 4)
+.def UTWR lambda w: 'twr=(%d,%d,15)' % (w // 4 - 1, (w // 4 - 1) % 2) if w % 4 == 0 and w > 4 else ''
 .def UL21 buf(0,2)
 .def UL31 buf(0,3)
 .def UL32 buf(1,0)
 .def UI11 buf(1,1)
 .def UI22 buf(1,2)
 .def UI33 buf(1,3)
+.def CTERM lambda r, j: 'fma=ROWS d=%d a=%d b=bus c=%d np bus=lane(%d,%d)' % (UC + j, UK + r, UP + j if r == 2 else UC + j, j, UT + r)
+.def XTERM lambda r: 'fma=ROWS d=UXN a=%d b=bus c=%s bus=lane(0,%d)' % (UK + r, 'zero' if r == 2 else 'UXN', UY + r)
+.def CHT lambda r, t: 'fma=ROWS d=%d a=%d b=bus c=%s bus=%s' % (UV + r, UC + HROW[r][t][0], 'zero' if t == 0 else UV + r, UJ(HROW[r][t][1]))
+.def DTERM lambda r: 'fma=ROWS d=%d a=%d b=bus c=%d na bus=ctx(%d)' % (UD + r, UK + r, UV + r, VAR + r)
+.def PTERM lambda r, j: 'fma=%s d=%d a=%d b=bus c=%d bus=lane(%d,%d)' % (str(list(range(j + 1))).replace(' ', ''), UPN + j, UD + r, UC + j if r == 0 else UPN + j, j, UK + r)
 
 UPDATE:
   miss=UPDATE_MISS
-  trd=(1,0)
+  trd=(9,3)
+  trd=(10,0)
   trd=(2,1)
   trd=(3,2)
-  trd=(4,3)
-.for w in range(4, 31)
-.if w < 10
-  mov={w-4} d=UX bus=word({w})
-.endif
-.if w >= 10 and cov_ij(w)[0] == cov_ij(w)[1]
-  mov={cov_ij(w)[0]} d={UP+cov_ij(w)[1]} bus=word({w})
-.endif
-.if w >= 10 and cov_ij(w)[0] != cov_ij(w)[1]
-  mov={list(cov_ij(w))} d={UP+cov_ij(w)[1]} x={(cov_ij(w)[1],UP+cov_ij(w)[0])} bus=word({w})
-.endif
-.if w % 4 == 3 and w // 4 + 4 <= 7
-  trd={(w//4+4,(w//4-1)%4)}
-.endif
+
+  # covariance rows through buffers 1 and 2, P' H^T as its columns arrive
+.for w in range(10, 31)
+  {UMOV(w)} {UREFILL(w)}
 .if w == 19
-  trd=(9,3)
+.for r in range(3)
+  {PHT(r, 0)}
+.end
 .endif
-.if w == 23
-  trd=(10,0)
-.endif
-.if w == 27
-  trd=(11,1)
+.if w == 24
+  {PHT(2, 1)}
 .endif
 .end
 
-  # residual from the latches
+  # gain by forward and back substitution. The residual, the state and
+  # C = P' - K (H P') go into the gaps of its dependency chain.
   wbatch=UPDATE_MISS ack
   fma=ROWS d={UY+0} a=y0 b=one c=nzero
   fma=ROWS d={UY+1} a=y1 b=one c=nzero
   fma=ROWS d={UY+2} a=y2 b=one c=nzero
-
-  # P' H^T
-.for t in range(4)
-.for r in range(3)
-.if t < len(HROW[r])
-  fma=ROWS d={UT+r} a={UP+HROW[r][t][0]} b=bus c={'zero' if t == 0 else UT+r} bus={UJ(HROW[r][t][1])}
-.endif
-.end
-.end
-
-  # gain by forward and back substitution
+  {PHT(0, 1)}
+  {PHT(1, 1)}
+  {PHT(2, 2)}
+  mov=0 d=UX bus=buf(2,0)
+  mov=1 d=UX bus=buf(2,1)
   fma=ROWS d={UZ+0} a={UT+0} b=bus c=zero bus=UI11
+  mov=2 d=UX bus=buf(2,2)
+  {PHT(2, 3)}
+  mov=3 d=UX bus=buf(2,3) trd=(2,2)
   fma=ROWS d=UTA a={UZ+0} b=bus c={UT+1} np bus=UL21
+  mov=4 d=UX bus=buf(2,0)
   fma=ROWS d=UTB a={UZ+0} b=bus c={UT+2} np bus=UL31
+  mov=5 d=UX bus=buf(2,1)
   fma=ROWS d={UZ+1} a=UTA b=bus c=zero bus=UI22
   fma=ROWS d=UTB a={UZ+1} b=bus c=UTB np bus=UL32
   fma=ROWS d={UZ+2} a=UTB b=bus c=zero bus=UI33
   fma=ROWS d={UK+2} a={UZ+2} b=bus c=zero bus=UI33
   fma=ROWS d=UTC a={UK+2} b=bus c={UZ+1} np bus=UL32
   fma=ROWS d=UTD a={UK+2} b=bus c={UZ+0} np bus=UL31
+.for j in range(3)
+  {CTERM(2, j)}
+.end
   fma=ROWS d={UK+1} a=UTC b=bus c=zero bus=UI22
+.for j in range(3, 6)
+  {CTERM(2, j)}
+.end
+  {XTERM(2)}
   fma=ROWS d=UTD a={UK+1} b=bus c=UTD np bus=UL21
+.for j in range(4)
+  {CTERM(1, j)}
+.end
   fma=ROWS d={UK+0} a=UTD b=bus c=zero bus=UI11
+.for j in range(4, 6)
+  {CTERM(1, j)}
+.end
+  {XTERM(1)}
+.for j in range(5)
+  {CTERM(0, j)}
+.end
 
-  # C = P' - K (H P'), state update beside it
-.for r in [2, 1, 0]
-.for j in range(6)
-  fma=ROWS d={UC+j} a={UK+r} b=bus c={UP+j if r == 2 else UC+j} np bus=lane({j},{UT+r})
-.end
-  fma=ROWS d=UXN a={UK+r} b=bus c={'zero' if r == 2 else 'UXN'} bus=lane(0,{UY+r})
-.end
+  # C H^T, then K R - C H^T. Each row of C H^T starts once its first column
+  # of C is final, the rest of C and the state fill the gaps.
+  {CHT(2, 0)}
+  {CHT(0, 0)}
+  {CHT(1, 0)}
+  {CTERM(0, 5)}
+  {XTERM(0)}
+  {CHT(2, 1)}
+  {CHT(0, 1)}
+  {CHT(1, 1)}
+  {CHT(2, 2)}
+  {DTERM(0)}
+  {DTERM(1)}
   fma=ROWS d=UXN a=UXN b=one c=UX
-
-  # C H^T, then K R - C H^T
-.for t in range(4)
-.for r in range(3)
-.if t < len(HROW[r])
-  fma=ROWS d={UV+r} a={UC+HROW[r][t][0]} b=bus c={'zero' if t == 0 else UV+r} bus={UJ(HROW[r][t][1])}
-.endif
-.end
-.end
-.for r in range(3)
-  fma=ROWS d={UD+r} a={UK+r} b=bus c={UV+r} na bus=ctx({VAR+r})
-.end
+  {CHT(2, 3)}
 
   # P = C + D K^T, upper part only
-.for r in range(3)
 .for j in range(6)
-  fma={list(range(j+1))} d={UPN+j} a={UD+r} b=bus c={UC+j if r == 0 else UPN+j} bus=lane({j},{UK+r})
+  {PTERM(0, j)}
+.end
+  {DTERM(2)}
+.for r in range(1, 3)
+.for j in range(6)
+  {PTERM(r, j)}
 .end
 .end
 
-  # store state and covariance
+  # store state and covariance, each row written beside the first word of the next
 .for w in range(4, 31)
 .if w < 10
-  cap=({(w//4)%2},{w%4}) bus=lane({w-4},UXN)
+  cap=({(w//4)%2},{w%4}) bus=lane({w-4},UXN) {UTWR(w)}
 .endif
 .if w >= 10
-  cap=({(w//4)%2},{w%4}) bus=lane({cov_ij(w)[0]},{UPN+cov_ij(w)[1]}) {'clr=1' if w == 28 else ''}
-.endif
-.if w % 4 == 3 or w == 30
-  twr=({w//4},{(w//4)%2},15)
+  cap=({(w//4)%2},{w%4}) bus=lane({cov_ij(w)[0]},{UPN+cov_ij(w)[1]}) {'clr=1' if w == 28 else ''} {UTWR(w)}
 .endif
 .end
-  wgate
+  wgate twr=(7,1,15)
   fin=1
   end
 UPDATE_MISS:
