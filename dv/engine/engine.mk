@@ -7,6 +7,9 @@ ENGINE_RTL := rtl/ovf_pkg.sv rtl/ovf_fma_mul.sv rtl/ovf_fma_lzc.sv rtl/ovf_fma.s
   rtl/ovf_lane.sv rtl/ovf_ucode_rom.sv rtl/ovf_useq.sv rtl/ovf_mx_engine.sv
 ENGINE_CMD := $(ENGINE_BUILD)/engine.cmd
 ENGINE_SIM := $(ENGINE_BUILD)/obj/Vtb_engine
+ENGINE_SEED := 103
+
+include dv/coverage/sim.mk
 
 .PHONY: test-engine lint-engine
 
@@ -32,8 +35,9 @@ $(ENGINE_CMD): dv/engine/engine_ref.py
 
 $(ENGINE_SIM): $(ENGINE_RTL) dv/engine/tb_engine.sv dv/engine/engine_dpi.c
 	mkdir -p $(ENGINE_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_engine \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 --top-module tb_engine \
 	  -Mdir $(ENGINE_BUILD)/obj $(ENGINE_RTL) dv/engine/tb_engine.sv $(abspath dv/engine/engine_dpi.c)
+	$(call sim_wrap,$@,$(ENGINE_SEED),$^)
 
 lint-engine:
 	$(PYTHON) scripts/ucode_asm.py --check

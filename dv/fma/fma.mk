@@ -6,6 +6,9 @@ FMA_BUILD := $(BUILD)/fma
 FMA_RTL := rtl/ovf_fma_mul.sv rtl/ovf_fma_lzc.sv rtl/ovf_fma.sv
 FMA_VECTORS := $(FMA_BUILD)/vectors.txt
 FMA_SIM := $(FMA_BUILD)/obj/Vtb_fma
+FMA_SEED := 101
+
+include dv/coverage/sim.mk
 
 .PHONY: test-fma lint-fma depth-fma
 
@@ -20,8 +23,9 @@ $(FMA_VECTORS): dv/fma/gen_fma_vectors.py
 
 $(FMA_SIM): $(FMA_RTL) dv/fma/tb_fma.sv
 	@mkdir -p $(FMA_BUILD)/obj
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_fma \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 --top-module tb_fma \
 	  -Mdir $(FMA_BUILD)/obj $(FMA_RTL) dv/fma/tb_fma.sv
+	$(call sim_wrap,$@,$(FMA_SEED),$^)
 
 lint-fma:
 	$(VERILATOR) --lint-only -Wall $(FMA_RTL)

@@ -1,5 +1,8 @@
 BUILD ?= build
 MEAS_BUILD := $(BUILD)/meas
+MEAS_SEED  := 102
+
+include dv/coverage/sim.mk
 
 MEAS_RTL := rtl/ovf_pkg.sv rtl/ovf_meas_pkg.sv rtl/ovf_meas_table_pkg.sv \
   rtl/ovf_meas_ucode_pkg.sv rtl/ovf_meas_xmul.sv rtl/ovf_meas_xadd.sv \
@@ -14,8 +17,9 @@ test-meas: $(MEAS_BUILD)/obj/Vovf_meas_tb
 
 $(MEAS_BUILD)/obj/Vovf_meas_tb: $(MEAS_RTL) dv/meas/ovf_meas_tb.sv
 	mkdir -p $(MEAS_BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
 	  --top-module ovf_meas_tb --Mdir $(MEAS_BUILD)/obj $(MEAS_RTL) dv/meas/ovf_meas_tb.sv
+	$(call sim_wrap,$@,$(MEAS_SEED),$^)
 
 lint-meas:
 	verilator --lint-only -Wall --top-module ovf_meas $(MEAS_RTL)

@@ -2,7 +2,12 @@ BUILD ?= build
 VERILATOR ?= verilator
 
 FRAME_BUILD := $(BUILD)/frame
-FRAME_VFLAGS := --binary --timing --assert -Wno-fatal -j 2 -Irtl
+FRAME_SEED_tb_sched := 121
+FRAME_SEED_tb_frame := 122
+
+include dv/coverage/sim.mk
+
+FRAME_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 -Irtl
 
 SCHED_RTL := rtl/ovf_pkg.sv rtl/ovf_sched.sv
 FRAME_RTL := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_frame_rd.sv \
@@ -28,10 +33,12 @@ $(FRAME_BUILD)/tb_frame.log: $(FRAME_BUILD)/tb_frame/Vtb_frame
 $(FRAME_BUILD)/tb_sched/Vtb_sched: $(SCHED_RTL) dv/unit/tb_sched.sv
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_sched -Mdir $(dir $@) $^
+	$(call sim_wrap,$@,$(FRAME_SEED_tb_sched),$^)
 
 $(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) dv/unit/tb_frame.sv
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_frame -Mdir $(dir $@) $^
+	$(call sim_wrap,$@,$(FRAME_SEED_tb_frame),$^)
 
 # Most package constants serve other units, so unit lint skips UNUSEDPARAM
 lint-frame:

@@ -11,7 +11,11 @@ GT_RTL := rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.
 	rtl/ovf_gate.sv rtl/ovf_track_out.sv rtl/ovf_track_mgr.sv
 GT_TB := dv/unit/tb_det_store.sv dv/unit/tb_gate.sv dv/unit/tb_track.sv dv/unit/tb_gatetrack.sv
 GT_TESTS := tb_det_store tb_gate tb_track
-GT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+GT_SEED := 131
+
+include dv/coverage/sim.mk
+
+GT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
 	-MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: test-gatetrack lint-gatetrack
@@ -27,6 +31,7 @@ $(GT_BUILD)/tb_gatetrack.log: $(GT_BUILD)/sim/sim
 $(GT_BUILD)/sim/sim: $(GT_RTL) $(GT_TB)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(GT_VFLAGS) --top-module tb_gatetrack -o sim -Mdir $(dir $@) $^
+	$(call sim_wrap,$@,$(GT_SEED),$^)
 
 lint-gatetrack:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module ovf_gate $(GT_RTL)

@@ -67,7 +67,10 @@ module tb_sram;
       .rdata_o(rdata)
     );
 
+    // Written bits are kept as a mask and not as X in the model, because the
+    // simulator builds with --x-assign unique turn an X into a random value.
     logic [Width-1:0] model        [int];
+    logic [Width-1:0] written      [int];
     logic [Width-1:0] expected;
     bit               expect_valid;
     bit               pending;
@@ -95,10 +98,12 @@ module tb_sram;
         wmask = ($urandom_range(1) != 0) ? '1 : Width'(random_word());
         pending = req && !we;
         if (req && we) begin
-          automatic logic [Width-1:0] old = model.exists(int'(addr)) ? model[int'(addr)] : 'x;
+          automatic logic [Width-1:0] old = model.exists(int'(addr)) ? model[int'(addr)] : '0;
+          automatic logic [Width-1:0] seen = written.exists(int'(addr)) ? written[int'(addr)] : '0;
           model[int'(addr)] = (old & ~wmask) | (wdata & wmask);
+          written[int'(addr)] = seen | wmask;
         end else if (req) begin
-          expect_valid = model.exists(int'(addr)) && !$isunknown(model[int'(addr)]);
+          expect_valid = written.exists(int'(addr)) && &written[int'(addr)];
           if (expect_valid) expected = model[int'(addr)];
         end
       end
@@ -133,7 +138,10 @@ module tb_sram;
       .rd_data_o(rd_data)
     );
 
+    // Written bits are kept as a mask and not as X in the model, because the
+    // simulator builds with --x-assign unique turn an X into a random value.
     logic [Width-1:0] model        [int];
+    logic [Width-1:0] written      [int];
     logic [Width-1:0] expected;
     bit               expect_valid;
     bit               pending;
@@ -163,12 +171,15 @@ module tb_sram;
         wr_mask = ($urandom_range(1) != 0) ? '1 : Width'(random_word());
         pending = rd_en;
         if (rd_en) begin
-          expect_valid = model.exists(int'(rd_addr)) && !$isunknown(model[int'(rd_addr)]);
+          expect_valid = written.exists(int'(rd_addr)) && &written[int'(rd_addr)];
           if (expect_valid) expected = model[int'(rd_addr)];
         end
         if (wr_en) begin
-          automatic logic [Width-1:0] old = model.exists(int'(wr_addr)) ? model[int'(wr_addr)] : 'x;
+          automatic logic [Width-1:0] old = model.exists(int'(wr_addr)) ? model[int'(wr_addr)] : '0;
+          automatic logic [Width-1:0] seen =
+              written.exists(int'(wr_addr)) ? written[int'(wr_addr)] : '0;
           model[int'(wr_addr)] = (old & ~wr_mask) | (wr_data & wr_mask);
+          written[int'(wr_addr)] = seen | wr_mask;
         end
       end
     end

@@ -2,7 +2,10 @@ BUILD ?= build
 VERILATOR ?= verilator
 
 HOST_BUILD  := $(BUILD)/host
-HOST_VFLAGS := --binary --timing --assert -Wno-fatal -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+include dv/coverage/sim.mk
+HOST_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 HOST_COMMON := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_rr_arb.sv rtl/ovf_fifo.sv
 HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_rd.sv rtl/ovf_axi_wr.sv rtl/ovf_axi_mgr.sv
@@ -12,6 +15,14 @@ HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
 HOST_RTL_tb_sram         := rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv
 
 HOST_TESTS := tb_axi_mgr tb_client_queue tb_part_guard tb_apb_regs tb_sram tb_sram_macro
+
+# Seeds of the random initial state
+HOST_SEED_tb_axi_mgr      := 111
+HOST_SEED_tb_client_queue := 112
+HOST_SEED_tb_part_guard   := 113
+HOST_SEED_tb_apb_regs     := 114
+HOST_SEED_tb_sram         := 115
+HOST_SEED_tb_sram_macro   := 116
 
 # The macro test runs the RAM testbench on the PDK's functional SRAM models
 HOST_SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -33,6 +44,7 @@ define HOST_TEST_RULES
 $(HOST_BUILD)/$(1)/V$(1): $(HOST_RTL_$(1)) dv/unit/$(1).sv
 	@mkdir -p $(HOST_BUILD)/$(1)
 	$(VERILATOR) $(HOST_VFLAGS) --top-module $(1) -Mdir $(HOST_BUILD)/$(1) $$^
+	$$(call sim_wrap,$$@,$(HOST_SEED_$(1)),$$^)
 
 $(HOST_BUILD)/$(1).log: $(HOST_BUILD)/$(1)/V$(1)
 	$$< > $$@.tmp; status=$$$$?; cat $$@.tmp; mv $$@.tmp $$@; exit $$$$status
@@ -44,8 +56,10 @@ $(HOST_BUILD)/tb_sram_macro/Vtb_sram: $(HOST_RTL_tb_sram) dv/unit/tb_sram.sv
 	@test -f $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  || { echo "SRAM models not found under PDK_ROOT"; exit 1; }
 	@mkdir -p $(HOST_BUILD)/tb_sram_macro
-	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 2 --top-module tb_sram \
-	  -Mdir $(HOST_BUILD)/tb_sram_macro +define+SYNTHESIS +define+FUNCTIONAL $^ $(HOST_MACRO_FILES)
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
+	  --top-module tb_sram -Mdir $(HOST_BUILD)/tb_sram_macro +define+SYNTHESIS +define+FUNCTIONAL \
+	  $^ $(HOST_MACRO_FILES)
+	$(call sim_wrap,$@,$(HOST_SEED_tb_sram_macro),$^)
 
 $(HOST_BUILD)/tb_sram_macro.log: $(HOST_BUILD)/tb_sram_macro/Vtb_sram
 	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status

@@ -1,0 +1,24 @@
+# SIMULATOR BUILDS
+# Every test simulator starts from random initial state and counts line and
+# user coverage, so that the coverage report reads the runs of make test and
+# nothing is simulated twice.
+SIM_VFLAGS := --x-initial unique --x-assign unique --coverage-line --coverage-user
+
+# Each build moves the simulator to <name>.bin and puts a script at <name>
+# that adds the random-reset arguments and the build's seed to every run. The
+# runs are started by make and by the scenario runners alike, and only the
+# script sees them all. Each run writes its own coverage file into coverage/
+# beside the script, and <name>.sources keeps the hashes of the sources the
+# build read, so that the report can refuse data of an older source.
+# $(1) simulator, $(2) seed, $(3) source files
+define sim_wrap
+	mv -f $(1) $(1).bin
+	rm -rf $(dir $(1))coverage
+	sha256sum $(sort $(filter %.sv %.svh %.v,$(3))) > $(1).sources
+	printf '%s\n' '#!/bin/sh' \
+	  'here=$$(dirname "$$0")' \
+	  'mkdir -p "$$here/coverage"' \
+	  'exec "$$0.bin" +verilator+rand+reset+2 +verilator+seed+$(2) \' \
+	  '  +verilator+coverage+file+"$$here/coverage/$$$$-$$(date +%s%N).dat" "$$@"' > $(1)
+	chmod +x $(1)
+endef
