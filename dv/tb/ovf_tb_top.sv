@@ -100,6 +100,17 @@ module ovf_tb_top
       .irq_i    (irq)
   );
 
+  ovf_tb_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
   // The bench updates its own bookkeeping with blocking assignments on the
   // clock edge on purpose, and drives rst_n both ways by design.
   /* verilator lint_off BLKSEQ */

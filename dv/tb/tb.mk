@@ -12,6 +12,13 @@ TB_PARAMS_default :=
 TB_PARAMS_min     := -GClients=1 -GTracks=64 -GDetections=256
 TB_PARAMS_mixed   := -GClients=4 -GTracks=64 -GDetections=256
 
+# Seeds of the random initial state, one per build
+TB_SEED_default := 201
+TB_SEED_min     := 202
+TB_SEED_mixed   := 203
+
+include dv/coverage/sim.mk
+
 # The core file list when it exists, else the packages in dependency order
 # and a library search of TB_RTL_DIR. TB_DUT may name a stand-in ovf_top.
 TB_RTL_DIR  ?= rtl
@@ -22,9 +29,9 @@ TB_DUT      ?=
 TB_RTL      := $(if $(TB_DUT),$(TB_RTL_DIR)/ovf_pkg.sv $(TB_DUT), \
 	$(if $(TB_RTL_LIST),-f $(TB_RTL_LIST),$(wildcard $(TB_RTL_PKGS))))
 TB_SRCS     := dv/tb/ovf_tb_apb.sv dv/tb/ovf_tb_axi_mem.sv dv/tb/ovf_tb_check.sv \
-	dv/tb/ovf_tb_top.sv dv/perf/ovf_step_probe.sv
+	dv/tb/ovf_tb_top.sv dv/tb/ovf_tb_cover.sv dv/perf/ovf_step_probe.sv
 
-TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) \
 	--timescale 1ns/1ps --top-module ovf_tb_top -y $(TB_RTL_DIR) -j $(TB_JOBS)
 
 tb_obj = $(if $(filter default,$(1)),$(TB_DIR)/obj,$(TB_DIR)/$(1)/obj)
@@ -40,6 +47,7 @@ TB_HOST_MIN_CMDS := $(sort $(wildcard dv/tests/cases/host/min/*.cmd))
 define tb_verilate
 	@mkdir -p $(call tb_obj,$(1))
 	verilator $(TB_VFLAGS) -Mdir $(call tb_obj,$(1)) $(TB_PARAMS_$(1)) $(TB_RTL) $(TB_SRCS)
+	$(call sim_wrap,$(call tb_bin,$(1)),$(TB_SEED_$(1)),$(TB_DEPS))
 endef
 
 .PHONY: tb-build tb-run test-host
