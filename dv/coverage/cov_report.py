@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import fnmatch
+import hashlib
 import os
 import re
 import sys
@@ -18,7 +19,8 @@ class ReportError(Exception):
 
 # DATA
 def read_points(path):
-    """Hit counts summed over instances, keyed by file, line, column, kind."""
+    """Hit counts summed over instances, keyed by file, line, column, kind.
+    Cover points of the testbench are keyed by file, line and name."""
     points = defaultdict(int)
     spans = {}
     users = defaultdict(int)
@@ -30,11 +32,16 @@ def read_points(path):
         if not match:
             raise ReportError(f"{path}:{number}: unreadable line")
         fields = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
-        if not {"f", "l", "t", "o"} <= fields.keys():
+        if not {"f", "l", "t"} <= fields.keys():
             raise ReportError(f"{path}:{number}: missing fields")
-        if fields["t"] == "user":
-            users[(os.path.normpath(fields["f"]), int(fields["l"]), fields["o"])] += int(match[2])
+        if fields["t"] in ("user", "covergroup"):
+            label = fields.get("h") if fields["t"] == "covergroup" else fields.get("o")
+            if label is None:
+                raise ReportError(f"{path}:{number}: cover point without a name")
+            users[(os.path.normpath(fields["f"]), int(fields["l"]), label)] += int(match[2])
             continue
+        if "o" not in fields:
+            raise ReportError(f"{path}:{number}: missing fields")
         name = os.path.relpath(fields["f"]) if os.path.isabs(fields["f"]) else fields["f"]
         name = os.path.normpath(name)
         key = (name, int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"])
@@ -50,6 +57,35 @@ def source_lines(spec):
         first, _, last = part.partition("-")
         lines.update(range(int(first), int(last or first) + 1))
     return lines
+
+
+# SIMULATORS AND THEIR SOURCES
+def check_simulators(folders):
+    """Runs per simulator, and the sources that changed since it was built.
+    Each simulator keeps the hashes of its sources in <name>.sources and the
+    data of its runs in coverage/ beside it."""
+    problems, built = [], set()
+    manifests = sorted(m for folder in folders if Path(folder).is_dir()
+                       for m in Path(folder).rglob("*.sources"))
+    if not manifests:
+        problems.append(f"no simulator found under {' '.join(folders)}")
+    for manifest in manifests:
+        runs = len(list((manifest.parent / "coverage").glob("*.dat")))
+        print(f"simulator {manifest.with_suffix('')}: {runs} runs")
+        if runs == 0:
+            problems.append(f"simulator {manifest.with_suffix('')} wrote no coverage data")
+        for number, line in enumerate(manifest.read_text().splitlines(), start=1):
+            digest, _, name = line.partition("  ")
+            if not name:
+                problems.append(f"{manifest}:{number}: unreadable line")
+                continue
+            built.add(os.path.normpath(name))
+            source = Path(name)
+            if not source.is_file():
+                problems.append(f"{name} is gone since {manifest.with_suffix('')} was built")
+            elif hashlib.sha256(source.read_bytes()).hexdigest() != digest:
+                problems.append(f"{name} changed since {manifest.with_suffix('')} was built")
+    return problems, built
 
 
 # EXCLUSIONS
@@ -149,6 +185,15 @@ def line_text(name, number, cache={}):
     return cache[name][number - 1] if number <= len(cache[name]) else None
 
 
+def property_label(name, number):
+    """Label of a cover property, written on its own line or the line above."""
+    for text in (line_text(name, number) or "", line_text(name, number - 1) or ""):
+        match = re.match(r"\s*(\w+)\s*:(?!:)", text)
+        if match:
+            return match[1]
+    return "cover"
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -158,8 +203,8 @@ def main(argv):
     ap.add_argument("--data", required=True)
     ap.add_argument("--exclude", required=True)
     ap.add_argument("--min", type=float, default=90.0)
-    ap.add_argument("--failed", help="list of suites that failed")
-    ap.add_argument("--runs", help="folder with one folder of data files per suite")
+    ap.add_argument("--sims", nargs="+", required=True,
+                    help="folders that hold the simulators of the test suites")
     ap.add_argument("--rtl", default="rtl")
     ap.add_argument("--core", default="rtl/ovf_core.f")
     args = ap.parse_args(argv)
@@ -172,16 +217,13 @@ def main(argv):
         print(f"FAIL {error}")
         return 1
 
-    # Suites and runs
-    if args.runs:
-        for folder in sorted(Path(args.runs).iterdir()):
-            runs = len(list(folder.glob("*.dat")))
-            print(f"suite {folder.name}: {runs} runs")
-            if runs == 0:
-                problems.append(f"suite {folder.name} wrote no coverage data")
-    if args.failed and Path(args.failed).exists():
-        for suite in Path(args.failed).read_text().split():
-            problems.append(f"suite {suite} failed")
+    # The data must come from simulators built from the sources as they are now
+    found, built = check_simulators(args.sims)
+    problems += found
+    named = {name for name, *_ in points} | {name for name, *_ in users}
+    for name in sorted(named):
+        if name.startswith(("rtl/", "dv/")) and name not in built:
+            problems.append(f"{name} has coverage data but no simulator lists it among its sources")
 
     rtl_files = sorted(str(p) for p in Path(args.rtl).rglob("*.sv"))
     excluded, whole, stale = excluded_lines(entries, rtl_files)
@@ -264,6 +306,7 @@ def main(argv):
 
     print(f"\nuser cover points: {len(users)}")
     for (name, line, label), count in sorted(users.items(), key=str):
+        label = property_label(name, line) if label == "cover" else label
         print(f"  {name}:{line} {label} {count}")
         if count == 0:
             problems.append(f"cover point {name}:{line} {label} never hit")
