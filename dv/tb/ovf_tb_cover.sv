@@ -150,7 +150,7 @@ module ovf_tb_cover
   logic [Phases-1:0] phases_q     [Clients];
   logic [       1:0] read_resp_q  [Clients];  // last error answer on the R channel
   logic              ends_sampled;
-  logic              running;  // rst_ni has been high at a clock edge
+  bit                running;  // rst_ni was high at the last clock edge, 0 at power-on
 
   for (genvar c = 0; c < Clients; c++) begin : g_client
     logic       frame_busy;
@@ -245,7 +245,7 @@ module ovf_tb_cover
   end
 
   // RESETS
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     running <= rst_ni;
     for (int c = 0; c < Clients; c++) phases_q[c] <= phases[c];
   end
