@@ -91,8 +91,8 @@ def check_simulators(folders):
 # EXCLUSIONS
 def read_exclusions(path):
     """Entries are 'file <glob>', 'synthesis-off <glob>', 'function <glob>
-    <name>' or 'text <glob> <whole text of a line>', each followed by
-    ' | reason'."""
+    <name>', 'text <glob> <whole text of a line>' or 'cover <glob of a cover
+    point name>', each followed by ' | reason'."""
     entries = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
         if not raw.strip() or raw.lstrip().startswith("#"):
@@ -101,7 +101,7 @@ def read_exclusions(path):
         words = rule.split(maxsplit=3)
         if not sep or not reason.strip() or not words:
             raise ReportError(f"{path}:{number}: entry without a reason")
-        if words[0] in ("file", "synthesis-off") and len(words) == 2:
+        if words[0] in ("file", "synthesis-off", "cover") and len(words) == 2:
             entries.append((words[0], words[1], None, number))
         elif words[0] == "function" and len(words) == 3:
             entries.append((words[0], words[1], words[2], number))
@@ -146,6 +146,8 @@ def excluded_lines(entries, files):
     whole = set()
     stale = []
     for kind, pattern, extra, number in entries:
+        if kind == "cover":
+            continue
         matched = [name for name in files if fnmatch.fnmatch(name, pattern)]
         if kind == "file":
             whole.update(matched)
@@ -305,11 +307,18 @@ def main(argv):
     print(f"missed lines that hold a return: {returns}")
 
     print(f"\nuser cover points: {len(users)}")
+    waived = {number: pattern for kind, pattern, _, number in entries if kind == "cover"}
+    used = set()
     for (name, line, label), count in sorted(users.items(), key=str):
         label = property_label(name, line) if label == "cover" else label
-        print(f"  {name}:{line} {label} {count}")
-        if count == 0:
+        matches = [number for number, pattern in waived.items() if fnmatch.fnmatch(label, pattern)]
+        used.update(matches)
+        note = "  excluded" if matches else ""
+        print(f"  {name}:{line} {label} {count}{note}")
+        if count == 0 and not matches:
             problems.append(f"cover point {name}:{line} {label} never hit")
+    for number in sorted(set(waived) - used):
+        problems.append(f"exclusion on line {number} of {args.exclude} matches nothing")
 
     if line_pct < args.min:
         problems.append(f"line coverage {line_pct:.1f}% is below {args.min:g}%")
