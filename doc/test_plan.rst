@@ -1,0 +1,273 @@
+Test plan
+=========
+
+Every feature of the interface specification is checked by a self-checking
+test. Expected values come from the float64 reference model, from softfloat
+or from a word model of the testbench, never from the design. Where a test
+cannot show by its result alone that a case really happened inside the
+block, a cover point of the top-level testbench records it.
+
+Random initial state
+--------------------
+
+Every simulator of ``make test`` is built with ``--x-initial unique`` and
+``--x-assign unique``, and every run passes ``+verilator+rand+reset+2`` and
+the fixed seed that the make fragment of its suite names. Verilator writes
+the simulator as ``<name>.bin``, and ``<name>`` is a short script that adds
+these arguments, so that the runs started by make and by the scenario
+runners are treated alike. A test that passes only from zero initial state
+is a failure.
+
+Coverage
+--------
+
+The same simulators count line, branch and user coverage, and every run
+writes its own data file beside its simulator. ``make coverage`` runs
+``make test`` and then merges and reports the data of those runs, so no test
+is simulated twice. When both are goals of one make call, the suites run
+once. The report fails when:
+
+* fewer than 90% of the RTL's lines or branches are hit;
+* a cover point of the tables below is not hit;
+* an entry of ``dv/coverage/exclusions.txt`` matches nothing;
+* a source file differs from the one a simulator was built from, a
+  simulator wrote no data, or a core module has no data.
+
+Every exclusion and its reason is in ``dv/coverage/exclusions.txt``. The
+cover points are in ``dv/tb/ovf_tb_cover.sv``, which the top-level testbench
+instantiates. They watch the block's ports and a few signals of the frame
+control and the engine. A covergroup bin is named in the tables as
+``group.cross`` or ``group.coverpoint``, and a ``cover property`` by its
+label.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Register map, reset values, decode and PSLVERR cases, privilege
+     - ``test-host`` ``reset_values``, ``decode``, ``privilege``,
+       ``params``; ``tb_apb_regs``
+     -
+   * - Descriptor push with its parameter copy, refused pushes
+     - ``test-host`` ``push_refuse``, ``params_copy``; ``test-multi``
+       ``queue_limits``, ``param_copy``; ``test-review`` ``param_copy_late``,
+       ``disable_queued``; ``tb_client_queue``
+     - ``refuse_cg.cp_cause`` (disabled, soft reset, queue full,
+       reservation)
+   * - Descriptor queue and completion queue full
+     - ``test-host`` ``push_refuse``; ``test-multi`` ``queue_limits``
+     - ``c_desc_queue_full``, ``c_compl_queue_full``
+   * - Completion entries, IRQ_STATUS, IRQ_ENABLE and ``irq_o``
+     - ``test-host`` ``irq_flow``; every top-level scenario
+     -
+   * - Commit of a staged partition and its refusals
+     - ``test-host`` ``commit``; ``test-multi`` ``repartition``
+     -
+   * - Frame processing against the model, all phases
+     - ``test-e2e`` (17 scenarios); ``test-ends``
+     -
+   * - Detection validation and list order
+     - ``test-e2e`` ``dr5_order_and_wall``, ``clutter``; ``tb_det_store``
+     - ``error_cg.client_error`` rejected
+   * - Filter arithmetic, FMA lanes and microcode
+     - ``test-fma`` (softfloat, bit exact); ``test-engine``; ``test-e2e``
+     -
+   * - Range, azimuth, radial velocity and Jacobian within their ulp bounds
+     - ``test-meas``
+     -
+   * - Gating and greedy one-to-one association
+     - ``test-e2e`` ``dr1_greedy``, ``dr6_wide_window``, ``clutter``;
+       ``test-review`` ``contend_32x8``; ``tb_gate``
+     - association cover points, see below
+   * - M-of-N confirmation, deletion, births, no free slot, OUT_CAP overflow
+     - ``test-e2e`` ``m_of_n``, ``capacity_limits``; ``test-review``
+       ``capacity_review``; ``tb_track``
+     -
+   * - Deficit round robin, preemption at step boundaries, fair share
+     - ``test-frame`` ``tb_sched``; ``test-multi`` ``iso_equal``,
+       ``iso_wide``; ``make fairshare`` (outside ``make test``)
+     - ``preempt_cg.cp_kind`` (every step kind)
+   * - AXI manager: bursts of at most 16 beats, split at 4 KB, outstanding
+       limits, R steering
+     - ``test-unit`` ``tb_axi_mgr``; ``test-ends`` ``ends_min_far``,
+       ``ends_mixed_far``
+     - ``c_read_split_at_4kb``
+   * - Isolation: bit-identical output and latency beside three flooding
+       and faulting clients
+     - ``test-multi`` ``iso_equal``, ``iso_wide``
+     -
+   * - Completion bound
+     - ``test-bound`` on the logs of ``test-multi``; ``formal``
+       (scheduler, bounded)
+     -
+   * - Parameter ends: clients 1 and 4, tracks 64 and 512, detections 256
+       and 1,024
+     - ``test-host`` ``sizes_min``; ``test-ends`` on the 1/64/256 and
+       4/64/256 builds; the default 4/512/1,024 build
+     - ``ends_cg`` (both ends of each parameter)
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Invariant
+     - Tests
+     - Cover points
+   * - Covariance stays symmetric and positive definite
+     - the record checker of ``test-e2e``, ``test-ends`` and ``test-multi``
+       on every output record
+     - ``c_predict_npd``
+   * - No write lands outside the owning partition
+     - ``tb_part_guard``; ``formal`` (partition guard, unbounded); the AXI
+       window check of the top-level testbench on every burst
+     -
+   * - Association is one-to-one
+     - record checker against the model in ``test-e2e``; ``tb_gate``
+     - association cover points
+   * - Every accepted job completes or reports an error within the bound
+     - ``test-bound``; ``formal`` (scheduler, bounded)
+     -
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - Azimuth residual across plus or minus pi
+     - ``test-e2e`` ``azimuth_wrap``; ``test-meas``
+     - ``c_azimuth_across_plus_pi``, ``c_azimuth_across_minus_pi``
+   * - A target at minimum range
+     - ``test-e2e`` ``minimum_range``
+     - ``c_predict_below_rmin``, ``error_cg.client_error`` below_rmin
+   * - Two tracks equidistant from one detection
+     - ``test-e2e`` ``equidistant_tracks``
+     - tie cover point, see below
+   * - Repartition of one client while others run
+     - ``test-multi`` ``repartition``; ``test-e2e`` ``dr7_repartition``
+     - ``c_repartition_while_others_run``
+   * - Innovation covariance not positive definite
+     - ``test-e2e`` ``npd_zero_covariance``, ``dr3_flagged_track``
+     - ``c_predict_npd``, ``error_cg.client_error`` npd
+
+Errors
+------
+
+Each row of the error table of the specification is covered for every
+client by ``error_cg.client_error``, which is sampled on every completion.
+A descriptor error is counted as an address error when its TAG is 0 and no
+descriptor beat of the client answered an error, as a read error when one
+did, and as a field error when its TAG is not 0. SLVERR and DECERR are
+covered for each transfer kind by ``bus_error_cg.transfer_resp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Error
+     - Tests
+     - Cover points
+   * - Descriptor address misaligned or outside the window
+     - ``test-host`` ``desc_errors``; ``test-multi`` (flooders)
+     - desc_address
+   * - Descriptor read answers SLVERR or DECERR
+     - ``test-host`` ``desc_errors``; ``test-e2e`` ``errors_and_recovery``;
+       ``test-multi`` (flooders)
+     - desc_read; ``bus_error_cg`` descriptor
+   * - Descriptor field error in CHECK
+     - ``test-host`` ``desc_errors``; ``test-e2e`` ``errors_and_recovery``
+     - desc_field
+   * - Parameter copy error
+     - ``test-host`` ``params_copy``; ``test-multi`` (flooders)
+     - param
+   * - Detection read answers SLVERR or DECERR
+     - ``test-multi`` (flooders); ``test-e2e`` ``errors_and_recovery``
+     - det_read; ``bus_error_cg`` detections
+   * - Rejected detection
+     - ``test-e2e`` ``dr5_order_and_wall``, ``clutter``
+     - rejected
+   * - Not positive definite, below minimum range
+     - ``test-e2e`` ``npd_zero_covariance``, ``minimum_range``
+     - npd, below_rmin
+   * - Output write answers an error
+     - ``test-e2e`` ``errors_and_recovery``; ``test-multi`` (flooders)
+     - out_write; ``bus_error_cg`` output_write
+   * - Charge passes BUDGET
+     - ``test-multi`` ``dr4_budget_load``; ``test-e2e``
+       ``errors_and_recovery``
+     - budget
+   * - Access refused by the partition guard
+     - ``tb_part_guard``; ``formal``
+     - part_fault (excluded, see below)
+   * - Soft reset
+     - ``test-multi`` ``dr8_soft_reset``, ``resets``; ``test-host`` ``reset``
+     - aborted
+
+Resets
+------
+
+``reset_cg.kind_phase`` records the phase of every client when a soft reset
+starts and when ``rst_ni`` falls. The phases are idle, FETCH, CHECK (a
+fetched descriptor that has not started its steps), SETUP, PREDICT,
+ASSOCIATE (GATE and the association step), UPDATE, BIRTH and DRAIN. A step
+phase lasts from the start of the first step of its kind to the start of the
+next kind, so LOAD, which runs beside PREDICT, counts as PREDICT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Reset
+     - Tests
+     - Cover points
+   * - ``rst_ni`` in mid-traffic, no AXI VALID while low, an APB access in
+       the first cycle after it rises
+     - ``test-host`` ``reset``; ``test-multi`` ``resets``
+     - ``reset_cg.kind_phase`` hard_reset
+   * - Soft reset of one client in every phase, other clients undisturbed
+     - ``test-multi`` ``dr8_soft_reset``, ``resets``, ``iso_equal``,
+       ``iso_wide``
+     - ``reset_cg.kind_phase`` soft_reset
+   * - Soft reset of an idle client, repeated CTRL[1] write
+     - ``test-host`` ``reset``, ``push_refuse``
+     - ``reset_cg.kind_phase`` soft_reset x idle
+
+Association cover points
+------------------------
+
+The association is being rebuilt around deferred acceptance over per-track
+candidate lists, with a limit of 64 proposals per ASSOC step. Its cover
+points watch the ports of the matching unit and are added to the top-level
+testbench together with it, so until then they are not counted by
+``make coverage`` and are not hit:
+
+* ``c_assoc_proposal_limit``, an ASSOC step that ends after 64 proposals;
+* ``c_assoc_truncated_list``, a list word whose last entry is marked
+  truncated;
+* ``c_assoc_rescan``, an ASSOC step that ends with a rescan of a track whose
+  truncated list ran out;
+* ``c_tie_two_detections``, two entries of one track's list at equal d^2,
+  ordered by list index;
+* ``c_tie_two_tracks``, a proposal that meets the holder of its detection
+  at equal d^2, decided by slot.
+
+Excluded cover points
+---------------------
+
+PART_FAULT is excluded from ``error_cg`` because the frame control checks
+every slot and address before it issues an access, so the partition guard
+refuses nothing that a top-level test can send. The guard itself is covered
+by ``tb_part_guard`` and by its formal proof.
