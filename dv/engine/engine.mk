@@ -35,9 +35,10 @@ $(ENGINE_CMD): dv/engine/engine_ref.py
 
 $(ENGINE_SIM): $(ENGINE_RTL) dv/engine/tb_engine.sv dv/engine/engine_dpi.c
 	mkdir -p $(ENGINE_BUILD)
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 --top-module tb_engine \
 	  -Mdir $(ENGINE_BUILD)/obj $(ENGINE_RTL) dv/engine/tb_engine.sv $(abspath dv/engine/engine_dpi.c)
-	$(call sim_wrap,$@,$(ENGINE_SEED),$^)
+	$(call sim_wrap,$@,$(ENGINE_SEED))
 
 lint-engine:
 	$(PYTHON) scripts/ucode_asm.py --check

@@ -23,9 +23,10 @@ $(FMA_VECTORS): dv/fma/gen_fma_vectors.py
 
 $(FMA_SIM): $(FMA_RTL) dv/fma/tb_fma.sv
 	@mkdir -p $(FMA_BUILD)/obj
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 --top-module tb_fma \
 	  -Mdir $(FMA_BUILD)/obj $(FMA_RTL) dv/fma/tb_fma.sv
-	$(call sim_wrap,$@,$(FMA_SEED),$^)
+	$(call sim_wrap,$@,$(FMA_SEED))
 
 lint-fma:
 	$(VERILATOR) --lint-only -Wall $(FMA_RTL)

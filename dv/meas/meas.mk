@@ -17,9 +17,10 @@ test-meas: $(MEAS_BUILD)/obj/Vovf_meas_tb
 
 $(MEAS_BUILD)/obj/Vovf_meas_tb: $(MEAS_RTL) dv/meas/ovf_meas_tb.sv
 	mkdir -p $(MEAS_BUILD)
+	$(call sim_sources,$@,$^)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
 	  --top-module ovf_meas_tb --Mdir $(MEAS_BUILD)/obj $(MEAS_RTL) dv/meas/ovf_meas_tb.sv
-	$(call sim_wrap,$@,$(MEAS_SEED),$^)
+	$(call sim_wrap,$@,$(MEAS_SEED))
 
 lint-meas:
 	verilator --lint-only -Wall --top-module ovf_meas $(MEAS_RTL)

@@ -46,8 +46,9 @@ TB_HOST_MIN_CMDS := $(sort $(wildcard dv/tests/cases/host/min/*.cmd))
 # $(1) build name
 define tb_verilate
 	@mkdir -p $(call tb_obj,$(1))
+	$(call sim_sources,$(call tb_bin,$(1)),$(TB_DEPS))
 	verilator $(TB_VFLAGS) -Mdir $(call tb_obj,$(1)) $(TB_PARAMS_$(1)) $(TB_RTL) $(TB_SRCS)
-	$(call sim_wrap,$(call tb_bin,$(1)),$(TB_SEED_$(1)),$(TB_DEPS))
+	$(call sim_wrap,$(call tb_bin,$(1)),$(TB_SEED_$(1)))
 endef
 
 .PHONY: tb-build tb-run test-host

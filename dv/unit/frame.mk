@@ -32,13 +32,15 @@ $(FRAME_BUILD)/tb_frame.log: $(FRAME_BUILD)/tb_frame/Vtb_frame
 
 $(FRAME_BUILD)/tb_sched/Vtb_sched: $(SCHED_RTL) dv/unit/tb_sched.sv
 	@mkdir -p $(dir $@)
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_sched -Mdir $(dir $@) $^
-	$(call sim_wrap,$@,$(FRAME_SEED_tb_sched),$^)
+	$(call sim_wrap,$@,$(FRAME_SEED_tb_sched))
 
 $(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) dv/unit/tb_frame.sv
 	@mkdir -p $(dir $@)
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_frame -Mdir $(dir $@) $^
-	$(call sim_wrap,$@,$(FRAME_SEED_tb_frame),$^)
+	$(call sim_wrap,$@,$(FRAME_SEED_tb_frame))
 
 # Most package constants serve other units, so unit lint skips UNUSEDPARAM
 lint-frame:

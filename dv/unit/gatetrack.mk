@@ -30,8 +30,9 @@ $(GT_BUILD)/tb_gatetrack.log: $(GT_BUILD)/sim/sim
 
 $(GT_BUILD)/sim/sim: $(GT_RTL) $(GT_TB)
 	@mkdir -p $(dir $@)
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) $(GT_VFLAGS) --top-module tb_gatetrack -o sim -Mdir $(dir $@) $^
-	$(call sim_wrap,$@,$(GT_SEED),$^)
+	$(call sim_wrap,$@,$(GT_SEED))
 
 lint-gatetrack:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module ovf_gate $(GT_RTL)

@@ -43,8 +43,9 @@ test-unit: $(foreach t,$(HOST_TESTS),$(HOST_BUILD)/$(t).log)
 define HOST_TEST_RULES
 $(HOST_BUILD)/$(1)/V$(1): $(HOST_RTL_$(1)) dv/unit/$(1).sv
 	@mkdir -p $(HOST_BUILD)/$(1)
+	$$(call sim_sources,$$@,$$^)
 	$(VERILATOR) $(HOST_VFLAGS) --top-module $(1) -Mdir $(HOST_BUILD)/$(1) $$^
-	$$(call sim_wrap,$$@,$(HOST_SEED_$(1)),$$^)
+	$$(call sim_wrap,$$@,$(HOST_SEED_$(1)))
 
 $(HOST_BUILD)/$(1).log: $(HOST_BUILD)/$(1)/V$(1)
 	$$< > $$@.tmp; status=$$$$?; cat $$@.tmp; mv $$@.tmp $$@; exit $$$$status
@@ -56,10 +57,11 @@ $(HOST_BUILD)/tb_sram_macro/Vtb_sram: $(HOST_RTL_tb_sram) dv/unit/tb_sram.sv
 	@test -f $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  || { echo "SRAM models not found under PDK_ROOT"; exit 1; }
 	@mkdir -p $(HOST_BUILD)/tb_sram_macro
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
 	  --top-module tb_sram -Mdir $(HOST_BUILD)/tb_sram_macro +define+SYNTHESIS +define+FUNCTIONAL \
 	  $^ $(HOST_MACRO_FILES)
-	$(call sim_wrap,$@,$(HOST_SEED_tb_sram_macro),$^)
+	$(call sim_wrap,$@,$(HOST_SEED_tb_sram_macro))
 
 $(HOST_BUILD)/tb_sram_macro.log: $(HOST_BUILD)/tb_sram_macro/Vtb_sram
 	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status
