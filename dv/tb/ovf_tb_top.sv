@@ -702,7 +702,9 @@ module ovf_tb_top
     bit    done;
     string log_path;
 
-    rst_n = 1'b0;
+    // The reset falls after time 0, because a random initial rst_n of 0 would
+    // give the asynchronous resets no edge before the first clock.
+    rst_n = 1'b1;
     cycle = 0;
     failures = 0;
     reported = 0;
@@ -731,6 +733,8 @@ module ovf_tb_top
     end
 
     // power-on reset
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
     repeat (PowerOnCycles) @(posedge clk);
     rst_n <= 1'b1;
 
