@@ -24,7 +24,8 @@ module ovf_frame_ctl
   input  logic soft_reset_i,
   output logic soft_reset_busy_o,
   output logic client_clear_o,
-  input  logic part_fault_i,
+  input  logic access_refused_i,  // track access or write refused by the guard
+  input  logic read_refused_i,    // read burst refused by the guard
   output logic frame_busy_o,
   output logic has_work_o,
 
@@ -38,11 +39,17 @@ module ovf_frame_ctl
   input  logic         wr_outstanding_i,
 
   // Detection store
+  output ovf_buffer_mask_t         clear_buffers_o,
+  output f32_t                     load_r_min_o,
+  output f32_t                     load_r_max_o,
   output logic                     load_start_o,
+  output ovf_buffer_t              load_buffer_o,
   output logic                     load_beat_valid_o,
+  output ovf_buffer_t              load_beat_buffer_o,
   output logic [             63:0] load_beat_o,
   output logic                     load_error_o,
   input  logic                     load_done_i,
+  output ovf_buffer_t              run_buffer_o,
   input  logic [DetCountWidth-1:0] det_stored_i,
   input  logic [DetCountWidth-1:0] det_rejected_i,
 
@@ -67,9 +74,9 @@ module ovf_frame_ctl
   input  logic [Cfg.Tracks-1:0] slot_npd_i,
   input  logic [Cfg.Tracks-1:0] slot_below_rmin_i,
   output logic                  assoc_start_o,
-  output logic [  DetWidth-1:0] birth_cursor_o,
   input  logic                  birth_next_valid_i,
   input  logic [  DetWidth-1:0] birth_next_i,
+  input  logic [DetCountWidth-1:0] det_taken_i,
   input  logic                  free_valid_i,
   input  logic [ SlotWidth-1:0] free_slot_i,
 
@@ -88,10 +95,9 @@ module ovf_frame_ctl
   localparam int unsigned Tracks = Cfg.Tracks;
   localparam int unsigned SlotIndexWidth = $clog2(Cfg.Tracks);
 
-  // The gate unit updates its birth candidate within two cycles of a cursor
-  // or matched-bit change, so BIRTH decisions wait this long. The cursor is
-  // reset when UPDATE starts and moved at each BIRTH grant, which hides the
-  // wait behind the steps. Slot bits are registered once and need no wait.
+  // The gate unit marks a born detection when its step starts and updates
+  // its birth candidate two cycles later, so BIRTH decisions wait this long
+  // after a grant. Slot bits are registered once and need no wait.
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleWidth = 2;
 
@@ -103,7 +109,7 @@ module ovf_frame_ctl
     RunPredict,
     RunLoadWait,
     RunGate,
-    RunPick,
+    RunAssoc,
     RunOutWait,
     RunUpdate,
     RunBirth,
@@ -139,20 +145,35 @@ module ovf_frame_ctl
   logic            [       SlotWidth:0] cursor_q;
   logic                                 again_q;
   ovf_step_req_t                        step_q;
-  logic            [    RoundWidth-1:0] round_q;
-  logic                                 round_match_q;
-  logic                                 gate_ran_q;  // a GATE step in this pass
-  logic                                 pick_left_q;  // a PICK step without a match
-  logic            [ DetCountWidth-1:0] pairs_q;
-  logic            [ DetCountWidth-1:0] births_q;
+  logic                                 assoc_more_q;  // free tracks are left
+  logic                                 rescan_q;      // a truncated list waits for its rescan
+  logic            [     SlotWidth-1:0] rescan_slot_q;
   logic                                 birth_end_q;
-  logic            [      DetWidth-1:0] birth_cursor_q;
   logic                                 fault_q;
 
-  // LOAD
-  logic                                 load_done_q;
-  logic                                 det_error_q;
-  logic            [ DetCountWidth-1:0] rejected_q;
+  // FRAME CONTEXTS
+  // The running frame owns run_buffer_q and the next frame the other buffer.
+  // Load results are kept per buffer, so they follow a frame when it is
+  // promoted.
+  ovf_buffer_t                          run_buffer_q;
+  ovf_buffer_t                          next_buffer;
+  logic                                 next_load_q;  // the next frame's LOAD has started
+  f32_t                                 load_r_min_q;
+  f32_t                                 load_r_max_q;
+  logic            [     AddrWidth-1:0] load_addr_q;
+  logic            [ DetCountWidth-1:0] load_count_q;
+  logic                                 access_fault_q;
+  logic                                 read_fault_q;
+  logic                                 next_load_start;
+  logic                                 load_idle;
+  ovf_buffer_t                          load_buffer;
+  ovf_buffer_mask_t                     load_kill;
+  ovf_buffer_mask_t                     load_done;
+  ovf_buffer_mask_t                     load_det_error;
+  ovf_buffer_mask_t                     load_fault;
+  logic            [ DetCountWidth-1:0] load_rejected [DetBuffers];
+  logic                                 run_load_done;
+  logic                                 run_load_fault;
 
   // COMPLETION AND SOFT RESET
   logic                                 drain_valid;
@@ -174,7 +195,6 @@ module ovf_frame_ctl
   logic            [              63:0] desc_beat;
   logic                                 desc_beat_error;
   logic                                 load_go;
-  logic                                 load_kill;
   logic                                 load_busy;
   logic                                 walk_start;
   logic                                 walk_prefetch;
@@ -211,11 +231,13 @@ module ovf_frame_ctl
     .desc_beat_o      (desc_beat),
     .desc_beat_error_o(desc_beat_error),
     .load_go_i        (load_go),
-    .load_addr_i      (run_ctx_q.desc.det_addr),
-    .load_beats_i     ({run_ctx_q.desc.det_count, 1'b0}),
+    .load_buffer_i    (load_buffer),
+    .load_addr_i      (load_addr_q),
+    .load_beats_i     ({load_count_q, 1'b0}),
     .load_kill_i      (load_kill),
     .load_busy_o      (load_busy),
     .load_beat_valid_o(load_beat_valid_o),
+    .load_beat_buffer_o(load_beat_buffer_o),
     .load_beat_o      (load_beat_o),
     .load_error_o     (load_error_o),
     .rd_req_valid_o   (rd_req_valid_o),
@@ -241,10 +263,11 @@ module ovf_frame_ctl
   );
 
   // NEXT DESCRIPTOR
-  // Fetched once the running frame's list is loaded, so the two never share
-  // the read port, and held checked until the running frame's BIRTH ends.
+  // Fetched once the running frame's list is loaded, so that one list at a
+  // time uses the read port, and held checked until the running frame's
+  // BIRTH ends. Its own list loads meanwhile.
   assign fetch_allowed = desc_valid_i && global_enable_i && reset_idle && next_empty
-                      && (!run_valid_q || load_done_q) && !(run_valid_q && run_phase_q == RunEnd);
+                      && (!run_valid_q || run_load_done) && !(run_valid_q && run_phase_q == RunEnd);
   assign desc_pop_o = fetch_allowed || reset_pop;
   assign desc_kill = reset_stop;
 
@@ -277,16 +300,58 @@ module ovf_frame_ctl
     .tag_o            (next_tag)
   );
 
+  // NEXT FRAME LOAD
+  assign next_buffer     = !run_buffer_q;
+  assign next_load_start = next_ok && !next_load_q && load_idle && reset_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_buffer_q   <= '0;
+      next_load_q    <= 1'b0;
+      load_r_min_q   <= '0;
+      load_r_max_q   <= '0;
+      load_addr_q    <= '0;
+      load_count_q   <= '0;
+      access_fault_q <= 1'b0;
+      read_fault_q   <= 1'b0;
+    end else begin
+      access_fault_q <= access_refused_i;
+      read_fault_q   <= read_refused_i;
+      if (next_load_start) begin
+        next_load_q  <= 1'b1;
+        load_r_min_q <= next_entry.params.r_min;
+        load_r_max_q <= next_entry.params.r_max;
+        load_addr_q  <= next_desc.det_addr;
+        load_count_q <= next_desc.det_count;
+      end
+      if (promote) begin
+        run_buffer_q <= next_buffer;
+        next_load_q  <= 1'b0;
+      end
+      if (next_release) begin
+        next_load_q <= 1'b0;
+      end
+    end
+  end
+
+  assign load_kill = {DetBuffers{!reset_idle}}
+                   | ((run_valid_q && run_phase_q == RunEnd) ? ovf_buffer_mask_t'(1) << run_buffer_q
+                                                             : '0);
+
+  assign run_load_done  = load_done[run_buffer_q];
+  assign run_load_fault = run_valid_q && load_fault[run_buffer_q];
+
   // RUNNING FRAME
-  assign promote = !run_valid_q && next_ok && reset_idle && !(drain_valid && drain_fault);
+  assign promote = !run_valid_q && next_ok && next_load_q && reset_idle
+                && !(drain_valid && drain_fault);
   assign budget_over = run_ctx_q.desc.budget != '0 && charge_q > run_ctx_q.desc.budget;
-  assign end_now = !reset_idle || fault_q || budget_over;
+  assign end_now = !reset_idle || fault_q || run_load_fault || budget_over;
   assign in_step = run_valid_q && seek_q inside {SeekRequest, SeekRun};
   assign step_end = seek_q == SeekRun && step_done_i;
   assign end_enter   = run_valid_q && end_now
                     && (run_phase_q inside {RunLoadWait, RunOutWait}
                         || (seek_q == SeekDecide
-                            && run_phase_q inside {RunSetup, RunPredict, RunGate, RunPick,
+                            && run_phase_q inside {RunSetup, RunPredict, RunGate, RunAssoc,
                                                    RunUpdate, RunBirth}));
 
   assign walk_index = walk_slot[SlotIndexWidth-1:0];
@@ -294,7 +359,7 @@ module ovf_frame_ctl
   // Slots each pass walks over
   always_comb begin
     unique case (run_phase_q)
-      RunGate, RunPick: walk_bits = slot_live_i & slot_valid_i;
+      RunGate:          walk_bits = slot_live_i & slot_valid_i;
       default:          walk_bits = slot_valid_i;
     endcase
   end
@@ -304,10 +369,10 @@ module ovf_frame_ctl
   // cursor stay as they are during a step of this client, because a step
   // changes the bits of its own slot only.
   assign walk_prefetch = seek_q == SeekRequest && step_grant_i
-                      && run_phase_q inside {RunSetup, RunPredict, RunGate, RunPick, RunUpdate};
+                      && run_phase_q inside {RunSetup, RunPredict, RunGate, RunUpdate};
   assign walk_start = run_valid_q && (walk_prefetch
                    || (seek_q == SeekSettle && settle_q == '0 && !again_q
-                       && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate}));
+                       && run_phase_q inside {RunPredict, RunGate, RunUpdate}));
   assign walk_ready = walk_valid || walk_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,14 +399,10 @@ module ovf_frame_ctl
       cursor_q       <= '0;
       again_q        <= 1'b0;
       step_q         <= '0;
-      round_q        <= '0;
-      round_match_q  <= 1'b0;
-      gate_ran_q     <= 1'b0;
-      pick_left_q    <= 1'b0;
-      pairs_q        <= '0;
-      births_q       <= '0;
+      assoc_more_q   <= 1'b0;
+      rescan_q       <= 1'b0;
+      rescan_slot_q  <= '0;
       birth_end_q    <= 1'b0;
-      birth_cursor_q <= '0;
     end else begin
       // Step handshake and charge, common to every pass
       if (seek_q == SeekRequest && step_grant_i) begin
@@ -354,7 +415,8 @@ module ovf_frame_ctl
         charge_q <= (charge_q > ~32'(step_rsp_i.cycles)) ? '1 : charge_q + 32'(step_rsp_i.cycles);
         if (run_phase_q == RunBirth) begin
           seek_q <= (settle_q == '0) ? SeekDecide : SeekSettle;
-        end else if ((run_phase_q == RunGate && step_rsp_i.gate_more) || walk_ready) begin
+        end else if ((run_phase_q == RunGate && step_rsp_i.gate_more) || walk_ready
+                     || run_phase_q == RunAssoc) begin
           seek_q <= SeekDecide;
         end else begin
           seek_q <= SeekWalk;
@@ -363,7 +425,7 @@ module ovf_frame_ctl
       if (seek_q == SeekSettle) begin
         if (settle_q != '0) begin
           settle_q <= settle_q - 1'b1;
-        end else if (again_q || !(run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate})) begin
+        end else if (again_q || !(run_phase_q inside {RunPredict, RunGate, RunUpdate})) begin
           seek_q <= SeekDecide;
         end else begin
           seek_q <= SeekWalk;
@@ -381,12 +443,7 @@ module ovf_frame_ctl
             seek_q        <= SeekDecide;
             run_ctx_q     <= '{desc: next_desc, params: next_entry.params};
             charge_q      <= '0;
-            pairs_q       <= '0;
-            births_q      <= '0;
             birth_end_q   <= 1'b0;
-            round_match_q <= 1'b0;
-            gate_ran_q    <= 1'b0;
-            pick_left_q   <= 1'b0;
             again_q       <= 1'b0;
             cursor_q      <= '0;
           end
@@ -408,7 +465,7 @@ module ovf_frame_ctl
           end
         end
 
-        RunPredict, RunGate, RunPick, RunUpdate: begin
+        RunPredict, RunGate, RunUpdate: begin
           if (seek_q == SeekDecide) begin
             if (end_now) begin
               run_phase_q <= RunEnd;
@@ -421,14 +478,12 @@ module ovf_frame_ctl
               step_q        <= '0;
               step_q.client <= Client;
               step_q.slot   <= walk_slot;
-              step_q.round  <= round_q;
               unique case (run_phase_q)
                 RunPredict: step_q.kind <= StepPredict;
                 RunGate: begin
                   step_q.kind  <= StepGate;
                   step_q.first <= 1'b1;
                 end
-                RunPick:    step_q.kind <= StepPick;
                 default: begin
                   step_q.kind       <= StepUpdate;
                   step_q.matched    <= slot_matched_i[walk_index];
@@ -440,36 +495,20 @@ module ovf_frame_ctl
                 seek_q <= SeekRequest;
               end
             end else begin
-              // End of the pass. A round whose GATE pass is empty, or
-              // whose PICK steps all matched, leaves no live track, so the
-              // empty passes that would follow are skipped.
-              seek_q      <= SeekSettle;
-              settle_q    <= '0;
-              cursor_q    <= '0;
-              gate_ran_q  <= 1'b0;
-              pick_left_q <= 1'b0;
+              // End of the pass
+              seek_q   <= SeekSettle;
+              settle_q <= '0;
+              cursor_q <= '0;
               unique case (run_phase_q)
                 RunPredict: begin
                   run_phase_q <= RunLoadWait;
                   seek_q      <= SeekDecide;
                 end
                 RunGate: begin
-                  if (gate_ran_q) begin
-                    run_phase_q <= RunPick;
-                  end else begin
-                    run_phase_q <= RunOutWait;
-                    seek_q      <= SeekDecide;
-                  end
-                end
-                RunPick: begin
-                  if (round_match_q && pick_left_q) begin
-                    run_phase_q   <= RunGate;
-                    round_q       <= round_q + 1'b1;
-                    round_match_q <= 1'b0;
-                  end else begin
-                    run_phase_q <= RunOutWait;
-                    seek_q      <= SeekDecide;
-                  end
+                  run_phase_q  <= RunAssoc;
+                  assoc_more_q <= 1'b1;
+                  rescan_q     <= 1'b0;
+                  seek_q       <= SeekDecide;
                 end
                 default: begin
                   run_phase_q <= RunBirth;
@@ -480,15 +519,43 @@ module ovf_frame_ctl
           end
           if (step_end) begin
             again_q <= run_phase_q == RunGate && step_rsp_i.gate_more;
-            if (run_phase_q == RunGate) begin
-              gate_ran_q <= 1'b1;
+          end
+        end
+
+        // ASSOC steps until no free track is left. A truncated list that
+        // runs out stops the step, and its rescan runs as GATE steps of the
+        // slot before the ASSOC steps resume.
+        RunAssoc: begin
+          if (seek_q == SeekDecide) begin
+            if (end_now) begin
+              run_phase_q <= RunEnd;
+            end else if (again_q || rescan_q) begin
+              step_q        <= '0;
+              step_q.kind   <= StepGate;
+              step_q.client <= Client;
+              step_q.slot   <= rescan_slot_q;
+              step_q.first  <= !again_q;
+              step_q.rescan <= 1'b1;
+              seek_q        <= SeekRequest;
+            end else if (assoc_more_q) begin
+              step_q        <= '0;
+              step_q.kind   <= StepAssoc;
+              step_q.client <= Client;
+              step_q.slot   <= partition_i.first;
+              seek_q        <= SeekRequest;
+            end else begin
+              run_phase_q <= RunOutWait;
             end
-            if (run_phase_q == RunPick && step_rsp_i.matched) begin
-              round_match_q <= 1'b1;
-              pairs_q       <= pairs_q + 1'b1;
-            end
-            if (run_phase_q == RunPick && !step_rsp_i.matched) begin
-              pick_left_q <= 1'b1;
+          end
+          if (step_end) begin
+            if (step_q.kind == StepAssoc) begin
+              assoc_more_q  <= step_rsp_i.assoc_more;
+              rescan_q      <= step_rsp_i.rescan;
+              rescan_slot_q <= step_rsp_i.rescan_slot;
+              again_q       <= 1'b0;
+            end else begin
+              rescan_q <= 1'b0;
+              again_q  <= step_rsp_i.gate_more;
             end
           end
         end
@@ -496,12 +563,10 @@ module ovf_frame_ctl
         RunLoadWait: begin
           if (end_now) begin
             run_phase_q <= RunEnd;
-          end else if (load_done_q) begin
-            run_phase_q   <= RunGate;
-            round_q       <= round_q + 1'b1;
-            round_match_q <= 1'b0;
-            seek_q        <= SeekSettle;
-            settle_q      <= '0;
+          end else if (run_load_done) begin
+            run_phase_q <= RunGate;
+            seek_q      <= SeekSettle;
+            settle_q    <= '0;
           end
         end
 
@@ -510,10 +575,9 @@ module ovf_frame_ctl
           if (end_now) begin
             run_phase_q <= RunEnd;
           end else if (!drain_valid) begin
-            run_phase_q    <= RunUpdate;
-            seek_q         <= SeekSettle;
-            settle_q       <= '0;
-            birth_cursor_q <= '0;
+            run_phase_q <= RunUpdate;
+            seek_q      <= SeekSettle;
+            settle_q    <= '0;
           end
         end
 
@@ -533,14 +597,10 @@ module ovf_frame_ctl
               seek_q        <= SeekRequest;
             end
           end
-          // The cursor moves on at the grant, so the next candidate has
-          // settled by the end of the step.
           if (seek_q == SeekRequest && step_grant_i) begin
-            birth_cursor_q <= step_q.det + 1'b1;
-            settle_q       <= SettleWidth'(SettleCycles - 1);
+            settle_q <= SettleWidth'(SettleCycles - 1);
           end
           if (step_end) begin
-            births_q <= births_q + 1'b1;
             if ((DetCountWidth)'(step_q.det) + 1'b1 >= det_stored_i) begin
               birth_end_q <= 1'b1;
             end
@@ -568,7 +628,6 @@ module ovf_frame_ctl
           ey: run_ctx_q.desc.ey,
           r_min: run_ctx_q.params.r_min
       };
-  assign birth_cursor_o = birth_cursor_q;
 
   // Pulses
   logic assoc_start_q;
@@ -579,7 +638,7 @@ module ovf_frame_ctl
       assoc_start_q <= 1'b0;
       out_start_q   <= 1'b0;
     end else begin
-      assoc_start_q <= run_phase_q == RunLoadWait && !end_now && load_done_q;
+      assoc_start_q <= run_phase_q == RunLoadWait && !end_now && run_load_done;
       out_start_q   <= run_phase_q == RunOutWait && !end_now && !drain_valid;
     end
   end
@@ -588,34 +647,48 @@ module ovf_frame_ctl
   assign out_start_o   = out_start_q;
 
   // LOAD
-  // The list is read into the detection store beside the PREDICT pass.
+  // A list is read into its buffer as soon as its descriptor is checked,
+  // beside the passes of the running frame or its own PREDICT pass. A refused
+  // read is charged to the list in flight, because a client reads one list
+  // or one descriptor at a time.
   ovf_frame_load u_load (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .start_i       (promote),
-    .stop_i        (run_phase_q == RunEnd),
-    .det_count_i   (run_ctx_q.desc.det_count),
+    .start_i       (next_load_start),
+    .buffer_i      (next_buffer),
+    .det_count_i   (next_desc.det_count),
+    .kill_i        (load_kill),
     .load_error_i  (load_error_o),
+    .error_buffer_i(load_beat_buffer_o),
+    .refused_i     (read_fault_q),
     .load_busy_i   (load_busy),
     .load_done_i   (load_done_i),
     .det_rejected_i(det_rejected_i),
     .load_go_o     (load_go),
     .load_start_o  (load_start_o),
-    .load_kill_o   (load_kill),
-    .done_o        (load_done_q),
-    .det_error_o   (det_error_q),
-    .rejected_o    (rejected_q)
+    .idle_o        (load_idle),
+    .buffer_o      (load_buffer),
+    .done_o        (load_done),
+    .det_error_o   (load_det_error),
+    .fault_o       (load_fault),
+    .rejected_o    (load_rejected)
   );
 
+  assign load_buffer_o = next_buffer;
+  assign load_r_min_o  = load_r_min_q;
+  assign load_r_max_o  = load_r_max_q;
+  assign run_buffer_o  = run_buffer_q;
+
   // DRAIN, COMPLETION AND SOFT RESET
-  assign births_left = det_stored_i - pairs_q - births_q;
+  // Held and born detections are both marked taken in the gate unit
+  assign births_left = det_stored_i - det_taken_i;
 
   always_comb begin
     drain_entry = '0;
     drain_entry.tag = run_ctx_q.desc.tag;
     drain_entry.status = StatusOk;
-    drain_entry.det_read_error = det_error_q;
-    drain_entry.rejected = 16'(rejected_q);
+    drain_entry.det_read_error = load_det_error[run_buffer_q];
+    drain_entry.rejected = 16'(load_rejected[run_buffer_q]);
     drain_entry.births_dropped = (!birth_end_q && birth_next_valid_i && !free_valid_i)
                                ? 16'(births_left) : '0;
     drain_entry.charge = charge_q;
@@ -633,6 +706,9 @@ module ovf_frame_ctl
     .run_entry_i      (run_entry),
     .end_enter_i      (end_enter),
     .promote_i        (promote),
+    .run_buffer_i     (run_buffer_q),
+    .run_fault_i      (run_load_fault),
+    .run_loaded_i     (run_load_done),
     .run_fault_o      (fault_q),
     .birth_done_i     (birth_done),
     .drain_entry_i    (drain_entry),
@@ -649,7 +725,7 @@ module ovf_frame_ctl
     .reset_stop_o     (reset_stop),
     .run_release_o    (run_release),
     .soft_reset_busy_o(soft_reset_busy_o),
-    .part_fault_i     (part_fault_i),
+    .part_fault_i     (access_fault_q),
     .desc_busy_i      (desc_busy),
     .load_busy_i      (load_busy),
     .rd_outstanding_i (rd_outstanding_i),
@@ -664,6 +740,7 @@ module ovf_frame_ctl
     .drain_valid_o    (drain_valid),
     .drain_fault_o    (drain_fault),
     .client_clear_o   (client_clear_o),
+    .clear_buffers_o  (clear_buffers_o),
     .compl_push_o     (compl_push_o),
     .compl_entry_o    (compl_entry_o)
   );
@@ -699,7 +776,7 @@ module ovf_frame_ctl
   prefetch_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_valid_q && seek_q == SeekDecide && !again_q && walk_found
-                   && run_phase_q inside {RunPredict, RunGate, RunPick, RunUpdate}
+                   && run_phase_q inside {RunPredict, RunGate, RunUpdate}
                    |-> walk_bits[walk_index])
   else $error("slot found by the walk is no longer marked");
 
@@ -707,9 +784,35 @@ module ovf_frame_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_o |-> step_req_o.client == Client)
   else $error("step of another client");
 
+  running_list_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !load_idle && run_valid_q && load_buffer == run_buffer_q
+                   |-> run_phase_q inside {RunSetup, RunPredict, RunLoadWait, RunEnd})
+  else $error("running frame's list still loading after its PREDICT pass");
+
+  two_frames_two_buffers_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_valid_q && next_load_q && !load_idle |-> load_buffer != run_buffer_q)
+  else $error("next frame loads into the running frame's buffer");
+
+  other_list_is_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !load_idle && run_valid_q && load_buffer != run_buffer_q |-> next_load_q)
+  else $error("list loading into a buffer that no frame owns");
+
+  beat_to_loading_buffer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_beat_valid_o |-> !load_idle && load_beat_buffer_o == load_buffer)
+  else $error("list beat outside the load of its buffer");
+
+  next_after_running_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   next_load_start && run_valid_q |-> run_load_done)
+  else $error("next list started before the running one was loaded");
+
   step_in_partition_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   step_valid_o && step_req_o.kind inside {StepPredict, StepGate, StepPick, StepUpdate}
+                   step_valid_o && step_req_o.kind inside {StepPredict, StepGate, StepAssoc, StepUpdate}
                    |-> step_req_o.slot >= partition_i.first && step_req_o.slot <= partition_i.last)
   else $error("step on a slot outside the partition");
 `endif

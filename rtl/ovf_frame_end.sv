@@ -13,7 +13,10 @@ module ovf_frame_end
   input  logic       run_ended_i,   // stopped at a step boundary
   input  ovf_compl_t run_entry_i,
   input  logic       end_enter_i,
-  input  logic       promote_i,
+  input  logic        promote_i,
+  input  ovf_buffer_t run_buffer_i,
+  input  logic        run_fault_i,   // refused read of the running frame's own list
+  input  logic        run_loaded_i,  // its list is in, so it reads no more
   output logic       run_fault_o,
   input  logic       birth_done_i,
   input  ovf_compl_t drain_entry_i,
@@ -54,7 +57,8 @@ module ovf_frame_end
   // Results
   output logic       drain_valid_o,
   output logic       drain_fault_o,
-  output logic       client_clear_o,
+  output logic             client_clear_o,
+  output ovf_buffer_mask_t clear_buffers_o,
   output logic       compl_push_o,
   output ovf_compl_t compl_entry_o
 );
@@ -117,7 +121,8 @@ module ovf_frame_end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= 1'b0;
-    end else if (part_fault_i && (promote_i || (run_valid_i && !run_ended_i))) begin
+    end else if ((part_fault_i && (promote_i || (run_valid_i && !run_ended_i)))
+              || (run_fault_i && run_valid_i && !run_ended_i)) begin
       fault_q <= 1'b1;
     end else if (run_ended_i || !run_valid_i) begin
       fault_q <= 1'b0;
@@ -146,10 +151,13 @@ module ovf_frame_end
             end_settle_q <= SettleWidth'(SettleCycles - 1);
           end
         end
+        // Reads still outstanding after the list is in belong to the next
+        // frame, so they do not hold this completion.
         EndSettle: begin
           if (end_settle_q != '0) begin
             end_settle_q <= end_settle_q - 1'b1;
-          end else if (!load_busy_i && !rd_outstanding_i && !wr_outstanding_i && out_idle_i) begin
+          end else if ((run_loaded_i || (!load_busy_i && !rd_outstanding_i))
+                       && !wr_outstanding_i && out_idle_i) begin
             end_state_q <= EndPost;
           end
         end
@@ -205,11 +213,21 @@ module ovf_frame_end
                     && (!run_valid_i || run_ended_i);
   assign reset_clear = reset_state_q == ResetStop && (!run_valid_i || run_ended_i);
 
+  // An early end clears the ended frame's buffer only, so a list already
+  // loaded for the next frame survives. A draining frame no longer owns a
+  // buffer, and a soft reset clears both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      client_clear_o <= 1'b0;
+      client_clear_o  <= 1'b0;
+      clear_buffers_o <= '0;
     end else begin
-      client_clear_o <= end_clear || drain_clear || reset_clear;
+      client_clear_o  <= end_clear || drain_clear || reset_clear;
+      clear_buffers_o <= '0;
+      if (reset_clear) begin
+        clear_buffers_o <= '1;
+      end else if (end_clear) begin
+        clear_buffers_o[run_buffer_i] <= 1'b1;
+      end
     end
   end
 
