@@ -73,6 +73,9 @@ The cover points still missed are:
 * ``c_azimuth_across_plus_pi`` and ``c_azimuth_across_minus_pi``, although
   ``azimuth_wrap`` passes, so the point or the scene needs a second look.
 
+The run predates the new association unit, so its cover points are not in
+these figures.
+
 Features
 --------
 
@@ -281,11 +284,10 @@ next kind, so LOAD, which runs beside PREDICT, counts as PREDICT.
 Association cover points
 ------------------------
 
-The association is being rebuilt around deferred acceptance over per-track
-candidate lists, with a limit of 64 proposals per ASSOC step. Its cover
-points watch the ports of the matching unit and are added to the top-level
-testbench together with it, so until then they are not counted by
-``make coverage`` and are not hit:
+The association works by deferred acceptance over per-track candidate
+lists, with a limit of 64 proposals per ASSOC step. Its cover points watch
+the matching unit (``u_gate.u_match``). They were added after the last run
+below, so they have not been measured yet:
 
 * ``c_assoc_proposal_limit``, an ASSOC step that ends after 64 proposals;
 * ``c_assoc_truncated_list``, a list word whose last entry is marked

@@ -381,4 +381,58 @@ module ovf_tb_cover
     ovf_tb_top.u_dut.eng_done && ovf_tb_top.u_dut.eng_rsp.below_rmin
     && ovf_tb_top.u_dut.eng_step.kind == KindPredict);
 
+  // ASSOCIATION
+  // List words reach the matching unit two cycles after their request.
+  localparam int unsigned WordEntries = ovf_gate_pkg::WordEntries;
+  localparam int unsigned ProposalLimit = 64;
+
+  ovf_gate_pkg::ovf_list_word_t list_word;
+  logic [1:0]                   list_read_q;
+  logic                         list_truncated;
+  logic                         detection_tie;
+  logic                         track_tie;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) list_read_q <= '0;
+    else list_read_q <= {list_read_q[0], ovf_tb_top.u_dut.u_gate.u_match.list_req_o};
+  end
+
+  // Entries past the end of a list hold stale words and are skipped
+  always_comb begin
+    logic ended;
+    list_word = ovf_tb_top.u_dut.u_gate.u_match.list_data_i;
+    list_truncated = 1'b0;
+    detection_tie = 1'b0;
+    ended = !list_read_q[1];
+    for (int w = 0; w < WordEntries; w++) begin
+      if (!ended) begin
+        list_truncated |= list_word[w].last && list_word[w].truncated;
+        if (w + 1 < WordEntries && !list_word[w].last)
+          detection_tie |= list_word[w].key.distance == list_word[w+1].key.distance;
+        ended = list_word[w].last;
+      end
+    end
+    track_tie = ovf_tb_top.u_dut.u_gate.u_match.decide && ovf_tb_top.u_dut.u_gate.u_match.held_q
+             && ovf_tb_top.u_dut.u_gate.u_match.offer_q.key.distance
+                == ovf_tb_top.u_dut.u_gate.u_match.holder_q.distance;
+  end
+
+  c_assoc_proposal_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ovf_tb_top.u_dut.u_gate.u_match.done_o
+    && ovf_tb_top.u_dut.u_gate.u_match.proposals_o == 7'(ProposalLimit));
+
+  c_assoc_truncated_list :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) list_truncated);
+
+  c_assoc_rescan :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ovf_tb_top.u_dut.u_gate.u_match.done_o && ovf_tb_top.u_dut.u_gate.u_match.rescan_o);
+
+  c_tie_two_detections :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) detection_tie);
+
+  c_tie_two_tracks :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) track_tie);
+
 endmodule
