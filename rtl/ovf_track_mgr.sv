@@ -57,16 +57,17 @@ module ovf_track_mgr
   input  logic                         wr_resp_error_i
 );
 
-  localparam int unsigned Clients   = Cfg.Clients;
-  localparam int unsigned Tracks    = Cfg.Tracks;
-  localparam int unsigned Rows      = Tracks * RowsPerSlot;
-  localparam int unsigned RowBits   = $clog2(Rows);
-  localparam int unsigned ClientBits = (Clients > 1) ? $clog2(Clients) : 1;
-  localparam int unsigned SlotBits   = (Tracks > 1) ? $clog2(Tracks) : 1;
-  localparam int unsigned WordWidth = 32;
-  localparam int unsigned ScratchFirst = 8;
-  localparam int unsigned ScratchLast  = RowsPerSlot - 1;
-  localparam logic [7:0]  MaxCount  = 8'hff;
+  localparam int unsigned Clients        = Cfg.Clients;
+  localparam int unsigned Tracks         = Cfg.Tracks;
+  localparam int unsigned SlotsPerClient = Tracks / Clients;
+  localparam int unsigned Rows           = Tracks * RowsPerSlot;
+  localparam int unsigned RowBits        = $clog2(Rows);
+  localparam int unsigned ClientBits     = (Clients > 1) ? $clog2(Clients) : 1;
+  localparam int unsigned SlotBits       = (Tracks > 1) ? $clog2(Tracks) : 1;
+  localparam int unsigned WordWidth      = 32;
+  localparam int unsigned ScratchFirst   = 8;
+  localparam int unsigned ScratchLast    = RowsPerSlot - 1;
+  localparam logic [7:0]  MaxCount       = 8'hff;
 
   // SLOT RANGES
   // Shifts only, to keep adders off the slot-wide masks
@@ -83,8 +84,42 @@ module ovf_track_mgr
     return from_first & to_last;
   endfunction
 
+  // FINISH STATE
+  typedef enum logic [2:0] {
+    FinIdle,
+    FinBirthRow,
+    FinBirthScratch,
+    FinReadStatus,
+    FinWaitStatus,
+    FinWriteStatus,
+    FinRecord,
+    FinCopy
+  } fin_state_e;
+
+  fin_state_e             fin_state_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ovf_finish_req_t        fin_q;        // the birth flag is used on entry only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   fin_busy;
+  logic                   fin_accept;
+  logic                   fin_drop;
+  logic                   drop_q;       // the client was cleared under the finish
+  logic                   done_q;
+  logic [ClientBits-1:0]  fin_client;
+  logic [SlotBits-1:0]    fin_slot;
+
+  assign fin_busy   = fin_state_q != FinIdle;
+  assign fin_client = fin_q.client[ClientBits-1:0];
+  assign fin_slot   = fin_q.slot[SlotBits-1:0];
+  assign fin_drop   = drop_q || client_clear_i[fin_client];
+
+  // The request is still held in the cycle of its done pulse
+  assign fin_accept = !fin_busy && fin_valid_i && !done_q;
+
   // PORT ARBITRATION
-  // Engine first, gate second, the finish phase only in idle cycles.
+  // Engine first, gate second, the finish phase in the cycles left over.
+  // Once the engine has its done, the finish drains beside the next step,
+  // so an access to the rows that the finish still writes or copies waits.
   logic         own_valid;
   ovf_trk_req_t own_req;
   logic         own_ready;
@@ -92,14 +127,28 @@ module ovf_track_mgr
   logic         grant_gate;
   logic         grant_own;
   ovf_trk_req_t grant_req;
+  logic         eng_block;
+  logic         gate_block;
+  logic         scratch_busy;
 
-  assign grant_eng  = eng_valid_i;
-  assign grant_gate = gate_valid_i && !eng_valid_i;
-  assign grant_own  = own_valid && !eng_valid_i && !gate_valid_i;
+  assign scratch_busy = fin_state_q inside {FinBirthRow, FinBirthScratch};
 
-  assign eng_ready_o  = 1'b1;
-  assign gate_ready_o = !eng_valid_i;
-  assign own_ready    = !eng_valid_i && !gate_valid_i;
+  function automatic logic rows_pending(logic [ClientWidth-1:0] client,
+                                        logic [SlotWidth-1:0] slot, logic [RowWidth-1:0] row);
+    return fin_busy && client == fin_q.client && slot == fin_q.slot
+        && (scratch_busy || 32'(row) < OutputRows);
+  endfunction
+
+  assign eng_block  = rows_pending(eng_req_i.client, eng_req_i.slot, eng_req_i.row);
+  assign gate_block = rows_pending(gate_req_i.client, gate_req_i.slot, gate_req_i.row);
+
+  assign grant_eng  = eng_valid_i && !eng_block;
+  assign grant_gate = gate_valid_i && !gate_block && !eng_valid_i;
+  assign grant_own  = own_valid && !grant_eng && !grant_gate;
+
+  assign eng_ready_o  = !eng_block;
+  assign gate_ready_o = !eng_valid_i && !gate_block;
+  assign own_ready    = !grant_eng && !grant_gate;
 
   always_comb begin
     if (grant_eng) begin
@@ -116,56 +165,36 @@ module ovf_track_mgr
   assign chk_client_o = grant_req.client;
   assign chk_slot_o   = grant_req.slot;
 
+  // TRACK MEMORY
+  // The macro is accessed in the cycle of the grant and its read data is
+  // registered before any use, because the macro leaves only about 3 ns of
+  // the cycle after its output. The port keeps its latency of two cycles.
   typedef enum logic [1:0] {
     FromEngine,
     FromGate,
     FromOwn
   } source_e;
 
-  logic         acc_valid_q;
-  logic         acc_ok_q;
-  source_e      acc_source_q;
-  ovf_trk_req_t acc_req_q;
-  logic         ret_valid_q;
-  logic         ret_ok_q;
-  source_e      ret_source_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q  <= 1'b0;
-      acc_ok_q     <= 1'b0;
-      acc_source_q <= FromEngine;
-      acc_req_q    <= '0;
-      ret_valid_q  <= 1'b0;
-      ret_ok_q     <= 1'b0;
-      ret_source_q <= FromEngine;
-    end else begin
-      acc_valid_q <= chk_valid_o;
-      acc_ok_q    <= chk_ok_i;
-      acc_req_q   <= grant_req;
-      if (grant_eng) begin
-        acc_source_q <= FromEngine;
-      end else if (grant_gate) begin
-        acc_source_q <= FromGate;
-      end else begin
-        acc_source_q <= FromOwn;
-      end
-      ret_valid_q  <= acc_valid_q && !acc_req_q.write;
-      ret_ok_q     <= acc_ok_q;
-      ret_source_q <= acc_source_q;
-    end
-  end
-
-  // TRACK MEMORY
   logic                     ram_req;
   logic [      RowBits-1:0] ram_addr;
   logic [TrackRowWidth-1:0] ram_mask;
   logic [TrackRowWidth-1:0] ram_rdata;
+  source_e                  grant_source;
 
-  assign ram_req  = acc_valid_q && acc_ok_q;
-  assign ram_addr = RowBits'({acc_req_q.slot, acc_req_q.row});
+  assign ram_req  = chk_valid_o && chk_ok_i;
+  assign ram_addr = RowBits'({grant_req.slot, grant_req.row});
   for (genvar w = 0; w < RowWidth; w++) begin : g_mask
-    assign ram_mask[w*WordWidth+:WordWidth] = {WordWidth{acc_req_q.word_mask[w]}};
+    assign ram_mask[w*WordWidth+:WordWidth] = {WordWidth{grant_req.word_mask[w]}};
+  end
+
+  always_comb begin
+    if (grant_eng) begin
+      grant_source = FromEngine;
+    end else if (grant_gate) begin
+      grant_source = FromGate;
+    end else begin
+      grant_source = FromOwn;
+    end
   end
 
   ovf_sram_1p #(
@@ -174,15 +203,45 @@ module ovf_track_mgr
   ) u_tracks (
     .clk_i   (clk_i),
     .req_i   (ram_req),
-    .we_i    (acc_req_q.write),
+    .we_i    (grant_req.write),
     .addr_i  (ram_addr),
-    .wdata_i (acc_req_q.wdata),
+    .wdata_i (grant_req.wdata),
     .wmask_i (ram_mask),
     .rdata_o (ram_rdata)
   );
 
+  // Read pipeline
+  logic                     acc_read_q;
+  logic                     acc_ok_q;
+  source_e                  acc_source_q;
+  logic                     ret_valid_q;
+  source_e                  ret_source_q;
+  logic [TrackRowWidth-1:0] rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_read_q   <= 1'b0;
+      acc_ok_q     <= 1'b0;
+      acc_source_q <= FromEngine;
+      ret_valid_q  <= 1'b0;
+      ret_source_q <= FromEngine;
+    end else begin
+      acc_read_q   <= chk_valid_o && !grant_req.write;
+      acc_ok_q     <= chk_ok_i;
+      acc_source_q <= grant_source;
+      ret_valid_q  <= acc_read_q;
+      ret_source_q <= acc_source_q;
+    end
+  end
+
   // A refused read returns zeros
-  assign rdata_o       = ret_ok_q ? ram_rdata : '0;
+  always_ff @(posedge clk_i) begin
+    if (acc_read_q) begin
+      rdata_q <= acc_ok_q ? ram_rdata : '0;
+    end
+  end
+
+  assign rdata_o       = rdata_q;
   assign eng_rvalid_o  = ret_valid_q && (ret_source_q == FromEngine);
   assign gate_rvalid_o = ret_valid_q && (ret_source_q == FromGate);
 
@@ -191,44 +250,26 @@ module ovf_track_mgr
   assign own_rvalid = ret_valid_q && (ret_source_q == FromOwn);
 
   // FINISH PHASE
-  typedef enum logic [3:0] {
-    FinIdle,
-    FinBirthRow,
-    FinBirthScratch,
-    FinReadStatus,
-    FinWaitStatus,
-    FinWriteStatus,
-    FinRecord,
-    FinCopy,
-    FinDone
-  } fin_state_e;
+  // A birth is done in the cycle after its request is taken and an update
+  // once its status is known. Row writes and the record copy drain after.
+  logic [RowWidth-1:0]     row_q;        // next row to issue
+  logic [RowWidth:0]       back_q;       // rows returned
+  ovf_track_status_t       status_q;
+  logic                    delete_q;
+  logic                    hit_q;
+  logic [CounterWidth-1:0] birth_id_q;
+  logic [3:0]              param_m;
+  logic [3:0]              param_n;
+  logic [3:0]              param_k;
 
-  fin_state_e             fin_state_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  ovf_finish_req_t        fin_q;        // the birth flag is used on entry only
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RowWidth-1:0]    row_q;        // next row to issue
-  logic [RowWidth:0]      back_q;       // rows returned
-  ovf_track_status_t      status_q;
-  logic                   delete_q;
-  logic                   hit_q;
-  logic                   record_q;
-  logic [ClientBits-1:0]  fin_client;
-  logic [SlotBits-1:0]    fin_slot;
-  logic [3:0]             param_m;
-  logic [3:0]             param_n;
-  logic [3:0]             param_k;
-
-  logic [CounterWidth-1:0] next_id_q   [Clients];
+  logic [CounterWidth-1:0] next_id_q     [Clients];
   logic [15:0]             npd_count_q   [Clients];
   logic [15:0]             below_count_q [Clients];
   logic [15:0]             birth_count_q [Clients];
 
-  assign fin_client = fin_q.client[ClientBits-1:0];
-  assign fin_slot   = fin_q.slot[SlotBits-1:0];
-  assign param_m    = frame_ctx_i[fin_client].params.m;
-  assign param_n    = frame_ctx_i[fin_client].params.n;
-  assign param_k    = frame_ctx_i[fin_client].params.k;
+  assign param_m = frame_ctx_i[fin_client].params.m;
+  assign param_n = frame_ctx_i[fin_client].params.n;
+  assign param_k = frame_ctx_i[fin_client].params.k;
 
   // M-of-N and the deletion rules on the status read back
   ovf_track_status_t status_read;
@@ -268,6 +309,7 @@ module ovf_track_mgr
   logic              rec_begin;
   logic              rec_write;
   logic              rec_end;
+  logic              status_back;
   ovf_track_status_t birth_status;
 
   assign birth_status = '{
@@ -290,14 +332,14 @@ module ovf_track_mgr
     };
     case (fin_state_q)
       FinBirthRow: begin
-        own_valid         = 1'b1;
+        own_valid         = !fin_drop;
         own_req.row       = '0;
         own_req.write     = 1'b1;
         own_req.word_mask = '1;
-        own_req.wdata     = {32'd0, fin_q.det_index, 32'(birth_status), next_id_q[fin_client]};
+        own_req.wdata     = {32'd0, fin_q.det_index, 32'(birth_status), birth_id_q};
       end
       FinBirthScratch: begin
-        own_valid         = 1'b1;
+        own_valid         = !fin_drop;
         own_req.write     = 1'b1;
         own_req.word_mask = '1;
       end
@@ -306,7 +348,7 @@ module ovf_track_mgr
         own_req.row = '0;
       end
       FinWriteStatus: begin
-        own_valid         = 1'b1;
+        own_valid         = !fin_drop;
         own_req.row       = '0;
         own_req.write     = 1'b1;
         own_req.word_mask = 4'b1110;
@@ -321,47 +363,57 @@ module ovf_track_mgr
     endcase
   end
 
-  assign rec_begin = (fin_state_q == FinRecord);
-  assign rec_end   = (fin_state_q == FinCopy) && (back_q == (RowWidth + 1)'(OutputRows));
-
-  logic [Tracks-1:0] birth_set;
-  logic [Tracks-1:0] delete_clear;
+  assign status_back = (fin_state_q == FinWaitStatus) && own_rvalid;
+  assign rec_begin   = (fin_state_q == FinRecord) && !fin_drop;
+  assign rec_end     = (fin_state_q == FinCopy) && (back_q == (RowWidth + 1)'(OutputRows));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fin_state_q <= FinIdle;
       fin_q       <= '0;
+      drop_q      <= 1'b0;
+      done_q      <= 1'b0;
       row_q       <= '0;
       back_q      <= '0;
       status_q    <= '0;
       delete_q    <= 1'b0;
       hit_q       <= 1'b0;
-      record_q    <= 1'b0;
+      birth_id_q  <= '0;
     end else begin
+      done_q <= 1'b0;
       if (own_rvalid) begin
         back_q <= back_q + 1'b1;
+      end
+      if (fin_busy && client_clear_i[fin_client]) begin
+        drop_q <= 1'b1;
       end
 
       case (fin_state_q)
         FinIdle: begin
-          if (fin_valid_i) begin
+          if (fin_accept) begin
             fin_q       <= fin_req_i;
+            drop_q      <= 1'b0;
             delete_q    <= 1'b0;
-            record_q    <= 1'b0;
             hit_q       <= fin_req_i.hit && !fin_req_i.npd && !fin_req_i.below_rmin;
+            birth_id_q  <= next_id_q[fin_req_i.client[ClientBits-1:0]];
+            done_q      <= fin_req_i.birth;
             fin_state_q <= fin_req_i.birth ? FinBirthRow : FinReadStatus;
           end
         end
 
         FinBirthRow: begin
-          if (own_ready) begin
+          if (fin_drop) begin
+            fin_state_q <= FinIdle;
+          end else if (own_ready) begin
             row_q       <= RowWidth'(ScratchFirst);
             fin_state_q <= FinBirthScratch;
           end
         end
 
         FinBirthScratch: begin
-          if (own_ready) begin
+          if (fin_drop) begin
+            fin_state_q <= FinIdle;
+          end else if (own_ready) begin
             row_q <= row_q + 1'b1;
             if (row_q == RowWidth'(ScratchLast)) begin
               fin_state_q <= FinRecord;
@@ -380,77 +432,99 @@ module ovf_track_mgr
           if (own_rvalid) begin
             status_q    <= status_next;
             delete_q    <= delete_now;
-            fin_state_q <= delete_now ? FinDone : FinWriteStatus;
+            done_q      <= 1'b1;
+            fin_state_q <= (delete_now || fin_drop) ? FinIdle : FinWriteStatus;
           end
         end
 
         FinWriteStatus: begin
-          if (own_ready) begin
+          if (fin_drop) begin
+            fin_state_q <= FinIdle;
+          end else if (own_ready) begin
             fin_state_q <= FinRecord;
           end
         end
 
         FinRecord: begin
-          record_q    <= 1'b1;
           row_q       <= '0;
           back_q      <= '0;
-          fin_state_q <= rec_write ? FinCopy : FinDone;
+          fin_state_q <= (rec_begin && rec_write) ? FinCopy : FinIdle;
         end
 
-        FinCopy: begin
+        default: begin
           if (own_valid && own_ready) begin
             row_q <= row_q + 1'b1;
           end
           if (rec_end) begin
-            fin_state_q <= FinDone;
+            fin_state_q <= FinIdle;
           end
-        end
-
-        default: begin
-          fin_state_q <= FinIdle;
         end
       endcase
     end
   end
 
-  assign fin_done_o = (fin_state_q == FinDone);
-  assign fin_rsp_o  = '{deleted: delete_q, record: record_q};
+  assign fin_done_o = done_q;
+  assign fin_rsp_o  = '{deleted: delete_q, record: !delete_q};
+
+  // PARTITION MASKS
+  // A client's mask changes only at a commit of its partition. The commit
+  // names the old and new ranges, and the old range finds the client.
+  logic [SlotWidth-1:0] range_first_q [Clients];
+  logic [SlotWidth-1:0] range_last_q  [Clients];
+  logic [Tracks-1:0]    part_mask_q   [Clients];
+  logic [Clients-1:0]   commit_hit;
+  logic [Tracks-1:0]    commit_mask;
+
+  assign commit_mask = range_mask(commit_new_i.first, commit_new_i.last);
 
   always_comb begin
-    birth_set    = '0;
-    delete_clear = '0;
-    if (fin_state_q == FinBirthRow && own_ready) begin
-      birth_set[fin_slot] = 1'b1;
-    end
-    if (fin_state_q == FinWaitStatus && own_rvalid && delete_now) begin
-      delete_clear[fin_slot] = 1'b1;
+    for (int c = 0; c < Clients; c++) begin
+      commit_hit[c] = commit_clear_i && range_first_q[c] == commit_old_i.first
+                   && range_last_q[c] == commit_old_i.last;
     end
   end
 
-  // SLOT VALID BITS
-  logic [Tracks-1:0] valid_q;
-  logic [Tracks-1:0] clear_mask;
-  logic [Tracks-1:0] part_mask_q [Clients];
-
-  // A partition changes only on a commit, while its client is idle
+  // Reset ranges are those of the partition guard
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_mask_q <= '{default: '0};
+      for (int c = 0; c < Clients; c++) begin
+        range_first_q[c] <= SlotWidth'(c * SlotsPerClient);
+        range_last_q[c]  <= SlotWidth'((c + 1) * SlotsPerClient - 1);
+        part_mask_q[c]   <= range_mask(SlotWidth'(c * SlotsPerClient),
+                                       SlotWidth'((c + 1) * SlotsPerClient - 1));
+      end
     end else begin
       for (int c = 0; c < Clients; c++) begin
-        part_mask_q[c] <= range_mask(partition_i[c].first, partition_i[c].last);
+        if (commit_hit[c]) begin
+          range_first_q[c] <= commit_new_i.first;
+          range_last_q[c]  <= commit_new_i.last;
+          part_mask_q[c]   <= commit_mask;
+        end
       end
     end
   end
 
+  // SLOT VALID BITS
+  // Births and deletions go through one slot decoder
+  logic [Tracks-1:0]   valid_q;
+  logic [Tracks-1:0]   clear_mask;
+  logic [SlotBits-1:0] flag_slot;
+  logic [Tracks-1:0]   flag_onehot;
+  logic                birth_set;
+  logic                delete_clear;
+
+  assign flag_slot    = fin_busy ? fin_slot : fin_req_i.slot[SlotBits-1:0];
+  assign flag_onehot  = Tracks'(1) << flag_slot;
+  assign birth_set    = fin_accept && fin_req_i.birth;
+  assign delete_clear = status_back && delete_now;
+
   always_comb begin
     clear_mask = '0;
     if (commit_clear_i) begin
-      clear_mask = range_mask(commit_old_i.first, commit_old_i.last)
-                 | range_mask(commit_new_i.first, commit_new_i.last);
+      clear_mask = commit_mask;
     end
     for (int c = 0; c < Clients; c++) begin
-      if (client_clear_i[c]) begin
+      if (client_clear_i[c] || commit_hit[c]) begin
         clear_mask |= part_mask_q[c];
       end
     end
@@ -460,7 +534,13 @@ module ovf_track_mgr
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= (valid_q | birth_set) & ~delete_clear & ~clear_mask;
+      if (birth_set) begin
+        valid_q <= (valid_q | flag_onehot) & ~clear_mask;
+      end else if (delete_clear) begin
+        valid_q <= valid_q & ~flag_onehot & ~clear_mask;
+      end else begin
+        valid_q <= valid_q & ~clear_mask;
+      end
     end
   end
 
@@ -501,10 +581,15 @@ module ovf_track_mgr
   assign free_slot_o  = free_slot_q;
 
   // PER-CLIENT COUNTERS
+  logic [Clients-1:0] record_reserve;
+  logic [Clients-1:0] out_idle;
+
   for (genvar c = 0; c < Clients; c++) begin : g_count
     logic this_client;
+    logic accept_client;
 
-    assign this_client = fin_client == ClientBits'(c);
+    assign this_client   = fin_client == ClientBits'(c);
+    assign accept_client = fin_req_i.client[ClientBits-1:0] == ClientBits'(c);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -513,11 +598,11 @@ module ovf_track_mgr
         below_count_q[c] <= '0;
         birth_count_q[c] <= '0;
       end else begin
-        if (fin_state_q == FinBirthRow && own_ready && this_client) begin
+        if (birth_set && accept_client) begin
           next_id_q[c]     <= next_id_q[c] + 1'b1;
           birth_count_q[c] <= birth_count_q[c] + 1'b1;
         end
-        if (fin_state_q == FinWaitStatus && own_rvalid && this_client) begin
+        if (status_back && this_client) begin
           if (fin_q.npd) begin
             npd_count_q[c] <= npd_count_q[c] + 1'b1;
           end else if (fin_q.below_rmin) begin
@@ -535,6 +620,13 @@ module ovf_track_mgr
       end
     end
 
+    // A finish holds a place in the record buffer until its record begins,
+    // and its client is not idle until the finish has drained.
+    assign record_reserve[c] = this_client && fin_state_q inside {FinBirthRow, FinBirthScratch,
+                                                                  FinReadStatus, FinWaitStatus,
+                                                                  FinWriteStatus, FinRecord};
+    assign out_idle_o[c]     = out_idle[c] && !(this_client && fin_busy);
+
     assign npd_deleted_o[c] = npd_count_q[c];
     assign below_rmin_o[c]  = below_count_q[c];
     assign births_o[c]      = birth_count_q[c];
@@ -549,6 +641,7 @@ module ovf_track_mgr
     .frame_ctx_i     (frame_ctx_i),
     .start_i         (out_start_i),
     .clear_i         (client_clear_i),
+    .reserve_i       (record_reserve),
     .rec_begin_i     (rec_begin),
     .rec_client_i    (fin_client),
     .rec_write_o     (rec_write),
@@ -557,7 +650,7 @@ module ovf_track_mgr
     .row_data_i      (rdata_o),
     .rec_end_i       (rec_end),
     .room_o          (out_room_o),
-    .idle_o          (out_idle_o),
+    .idle_o          (out_idle),
     .error_o         (out_error_o),
     .records_o       (out_records_o),
     .overflow_o      (out_overflow_o),
@@ -584,26 +677,33 @@ module ovf_track_mgr
 
   logic [ClientBits-1:0] req_client;
   logic [SlotBits-1:0]   req_slot;
-  logic [ClientBits-1:0] acc_client;
-  logic [SlotBits-1:0]   acc_slot;
+  logic [ClientBits-1:0] grant_client;
+  logic [SlotBits-1:0]   grant_slot;
 
-  assign req_client = fin_req_i.client[ClientBits-1:0];
-  assign req_slot   = fin_req_i.slot[SlotBits-1:0];
-  assign acc_client = acc_req_q.client[ClientBits-1:0];
-  assign acc_slot   = acc_req_q.slot[SlotBits-1:0];
+  assign req_client   = fin_req_i.client[ClientBits-1:0];
+  assign req_slot     = fin_req_i.slot[SlotBits-1:0];
+  assign grant_client = grant_req.client[ClientBits-1:0];
+  assign grant_slot   = grant_req.slot[SlotBits-1:0];
 
   a_finish_in_range: assert property (fin_valid_i |-> 32'(fin_req_i.client) < Clients
                                                       && 32'(fin_req_i.slot) < Tracks);
-  a_birth_into_free: assert property (fin_state_q == FinIdle && fin_valid_i && fin_req_i.birth
-                                      |-> !valid_q[req_slot]);
-  a_update_of_valid: assert property (fin_state_q == FinIdle && fin_valid_i && !fin_req_i.birth
-                                      |-> valid_q[req_slot]);
-  a_birth_in_partition: assert property (fin_state_q == FinIdle && fin_valid_i && fin_req_i.birth
+  a_birth_into_free: assert property (fin_accept && fin_req_i.birth |-> !valid_q[req_slot]);
+  a_update_of_valid: assert property (fin_accept && !fin_req_i.birth |-> valid_q[req_slot]);
+  a_birth_in_partition: assert property (fin_accept && fin_req_i.birth
                                          |-> part_mask_q[req_client][req_slot]);
+  a_done_while_held: assert property (fin_done_o |-> fin_valid_i);
+  a_one_port_grant: assert property ($onehot0({grant_eng, grant_gate, grant_own}));
 
   // No track write lands outside the partition of its client
-  a_write_in_partition: assert property (ram_req && acc_req_q.write
-                                         |-> part_mask_q[acc_client][acc_slot]);
+  a_write_in_partition: assert property (ram_req && grant_req.write
+                                         |-> part_mask_q[grant_client][grant_slot]);
+
+  // Held masks agree with the partitions outside the cycle of a commit
+  a_commit_one_client: assert property (commit_clear_i |-> $onehot(commit_hit));
+  for (genvar c = 0; c < Clients; c++) begin : g_mask_check
+    a_mask_follows_partition: assert property (!commit_clear_i |->
+      part_mask_q[c] == range_mask(partition_i[c].first, partition_i[c].last));
+  end
 
   // Words written since the slot was last freed; a read of any other word
   // would show data of an earlier owner.
@@ -616,8 +716,8 @@ module ovf_track_mgr
       valid_prev_q <= '0;
     end else begin
       valid_prev_q <= valid_q;
-      if (ram_req && acc_req_q.write) begin
-        written_q[ram_addr] <= written_q[ram_addr] | acc_req_q.word_mask;
+      if (ram_req && grant_req.write) begin
+        written_q[ram_addr] <= written_q[ram_addr] | grant_req.word_mask;
       end
       for (int s = 0; s < Tracks; s++) begin
         if (valid_prev_q[s] && !valid_q[s]) begin
@@ -629,7 +729,7 @@ module ovf_track_mgr
     end
   end
 
-  a_read_after_birth: assert property (ram_req && !acc_req_q.write |-> written_q[ram_addr] == '1);
+  a_read_after_birth: assert property (ram_req && !grant_req.write |-> written_q[ram_addr] == '1);
 `endif
 
 endmodule

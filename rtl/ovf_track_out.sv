@@ -14,6 +14,7 @@ module ovf_track_out
   input  logic         [Cfg.Clients-1:0] start_i,
   input  logic         [Cfg.Clients-1:0] clear_i,
   // Record fill from the finish phase
+  input  logic         [Cfg.Clients-1:0] reserve_i,
   input  logic                         rec_begin_i,
   input  logic        [ClientBits-1:0] rec_client_i,
   output logic                         rec_write_o,
@@ -333,7 +334,8 @@ module ovf_track_out
       end
     end
 
-    assign room_o[c]     = used_q[c] < CountWidth'(Slots);
+    // A finish that has not begun its record yet holds a place
+    assign room_o[c]     = 32'(used_q[c]) + 32'(reserve_i[c]) < Slots;
     assign idle_o[c]     = (used_q[c] == '0) && (pending_q[c] == '0);
     assign error_o[c]    = error_q[c];
     assign records_o[c]  = records_q[c];
@@ -346,10 +348,13 @@ module ovf_track_out
       fill_write_q  <= 1'b0;
       fill_client_q <= '0;
     end else begin
+      // A clear of the filling client drops the rest of its record
       if (rec_begin_i) begin
         fill_active_q <= rec_write_o;
         fill_write_q  <= rec_write_o;
         fill_client_q <= rec_client_i;
+      end else if (clear_i[fill_client_q]) begin
+        fill_write_q <= 1'b0;
       end
       if (rec_end_i) begin
         fill_active_q <= 1'b0;
@@ -363,7 +368,8 @@ module ovf_track_out
   endclocking
   default disable iff (!rst_ni);
 
-  a_begin_with_room: assert property (rec_begin_i && rec_write_o |-> room_o[rec_client_i]);
+  a_begin_with_room: assert property (rec_begin_i && rec_write_o
+                                     |-> used_q[rec_client_i] < CountWidth'(Slots));
   a_one_record_filling: assert property (rec_begin_i |-> !fill_active_q);
   a_rows_while_filling: assert property (row_valid_i |-> fill_active_q);
   a_addr_held: assert property (send_state_q == SendAddr && !wr_req_ready_i[send_client_q]

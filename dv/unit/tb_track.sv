@@ -383,6 +383,7 @@ module tb_track #(
   expect_t                  gate_expect[$];
   bit                       port_check;
   int                       port_conflicts;
+  int                       eng_holds;
   int                       gate_waits;
   int                       gate_reads;
   int                       gate_accepts;
@@ -398,6 +399,11 @@ module tb_track #(
     return req;
   endfunction
 
+  function automatic bit finish_holds(input ovf_trk_req_t req);
+    return dut.fin_busy && req.client == dut.fin_q.client && req.slot == dut.fin_q.slot
+        && (dut.scratch_busy || req.row < RowWidth'(OutputRows));
+  endfunction
+
   function automatic void model_access(input ovf_trk_req_t req, inout expect_t queue[$]);
     if (req.write) begin
       for (int w = 0; w < RowWidth; w++) begin
@@ -410,10 +416,12 @@ module tb_track #(
 
   always @(posedge clk) begin
     if (rst_n && port_check) begin
-      check(eng_ready, "engine port not ready");
-      check(gate_ready == !eng_valid, $sformatf("gate ready %0d with engine valid %0d", gate_ready,
-                                                eng_valid));
-      if (eng_valid) begin
+      // Only the rows of a slot whose finish still drains hold an access back
+      check(eng_ready || finish_holds(eng_req), "engine port not ready");
+      check(gate_ready == (!eng_valid && !finish_holds(gate_req)),
+            $sformatf("gate ready %0d with engine valid %0d", gate_ready, eng_valid));
+      if (!eng_ready) eng_holds++;
+      if (eng_valid && eng_ready) begin
         check(chk_valid && chk_client == eng_req.client && chk_slot == eng_req.slot,
               "guard check of the engine access");
       end else if (gate_valid) begin
@@ -421,7 +429,7 @@ module tb_track #(
               "guard check of the gate access");
       end
       if (eng_valid && gate_valid) port_conflicts++;
-      if (eng_valid) model_access(eng_req, eng_expect);
+      if (eng_valid && eng_ready) model_access(eng_req, eng_expect);
       if (gate_valid && gate_ready) begin
         if (!gate_req.write) gate_reads++;
         gate_accepts++;
@@ -457,7 +465,9 @@ module tb_track #(
   int gate_left;
 
   always @(posedge clk) begin
-    if (eng_left > 0) begin
+    if (port_valid && !eng_ready) begin
+      port_valid <= 1'b1;
+    end else if (eng_left > 0) begin
       // Long busy stretches alternate with sparse accesses
       port_valid <= ((eng_left / 40) % 2 == 0) || ($urandom_range(99) < 30);
       port_req   <= random_access(1, PortSlot);
@@ -492,15 +502,17 @@ module tb_track #(
     end
   endtask
 
-  task automatic pulse_commit(input int client, input int old_first, input int old_last,
-                              input int new_first, input int new_last);
-    commit_old   <= '{first: SlotWidth'(old_first), last: SlotWidth'(old_last), base: '0, limit: '0};
-    commit_new   <= '{first: SlotWidth'(new_first), last: SlotWidth'(new_last), base: '0, limit: '0};
-    commit_clear <= 1'b1;
+  // As from the partition guard: the new range is active in the cycle of
+  // the clear, and the old range is the one it replaced.
+  task automatic pulse_commit(input int client, input int new_first, input int new_last);
+    commit_old        <= partition[client];
+    commit_new        <= '{first: SlotWidth'(new_first), last: SlotWidth'(new_last), base: '0,
+                           limit: '0};
+    partition[client] <= '{first: SlotWidth'(new_first), last: SlotWidth'(new_last), base: '0,
+                           limit: '0};
+    commit_clear      <= 1'b1;
     @(posedge clk);
     commit_clear <= 1'b0;
-    partition[client] = '{first: SlotWidth'(new_first), last: SlotWidth'(new_last), base: '0,
-                          limit: '0};
     @(posedge clk);
   endtask
 
@@ -511,6 +523,7 @@ module tb_track #(
     done          = 1'b0;
     port_check    = 1'b0;
     port_conflicts = 0;
+    eng_holds     = 0;
     eng_left      = 0;
     gate_left     = 0;
     gate_waits    = 0;
@@ -605,8 +618,8 @@ module tb_track #(
     check(port_conflicts > 50 && gate_waits > 50 && gate_reads > 50,
           $sformatf("port traffic: %0d conflicts, %0d gate waits, %0d gate reads", port_conflicts,
                     gate_waits, gate_reads));
-    $display("port traffic: %0d conflicts, %0d gate waits, %0d gate reads, %0d accepts", port_conflicts,
-             gate_waits, gate_reads, gate_accepts);
+    $display("port traffic: %0d conflicts, %0d gate waits, %0d gate reads, %0d accepts, %0d holds",
+             port_conflicts, gate_waits, gate_reads, gate_accepts, eng_holds);
     while (!out_idle[1]) @(posedge clk);
     check_record(64'h9_0000, 1, 0, status_of(2, 0, 3, TrackConfirmed), 32'd77, 32'h4000_0000,
                  PortSlot, 0);
@@ -620,7 +633,7 @@ module tb_track #(
     valid_low = slot_valid[31:0];
     check(valid_low != '0, "client 0 holds no track");
     check(slot_valid[32] && slot_valid[33] && slot_valid[50], "valid bits before the commit");
-    pulse_commit(1, 32, 47, 48, 63);
+    pulse_commit(1, 48, 63);
     check(slot_valid[63:32] == '0, $sformatf("valid bits %h after the commit", slot_valid[63:32]));
     check(slot_valid[31:0] == valid_low, "valid bits of client 0 kept over the commit");
     // and a new partition two cycles later
