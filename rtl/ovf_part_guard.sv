@@ -35,24 +35,41 @@ module ovf_part_guard
   output logic           [Cfg.Clients-1:0] fault_o
 );
 
-  localparam int unsigned Clients = Cfg.Clients;
-  localparam int unsigned Tracks = Cfg.Tracks;
+  localparam int unsigned Clients        = Cfg.Clients;
+  localparam int unsigned Tracks         = Cfg.Tracks;
   localparam int unsigned SlotsPerClient = Tracks / Clients;
-  localparam int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1;
+  localparam int unsigned IndexWidth     = (Clients > 1) ? $clog2(Clients) : 1;
+  localparam int unsigned WindowWidth    = (Cfg.AxiAddrWidth < AddrWidth) ? Cfg.AxiAddrWidth
+                                                                         : AddrWidth;
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [WindowWidth-1:0] window_addr_t;
 
-  ovf_partition_t               active_q        [Clients];
-  logic           [Clients-1:0] window_valid_q;  // a window was committed since reset
-  logic                         commit_clear_q;
-  ovf_partition_t               commit_old_q;
-  ovf_partition_t               commit_new_q;
-  logic           [Clients-1:0] fault_q;
+  // Windows are held and compared at the width of the AXI address. A
+  // window is in bounds by the commit rule, so every wider compare reduces
+  // to this width once the upper bits of the request are known to be zero.
+  typedef struct packed {
+    logic [SlotWidth-1:0] first;
+    logic [SlotWidth-1:0] last;
+    window_addr_t         base;
+    window_addr_t         limit;
+  } held_t;
+
+  held_t              active_q       [Clients];
+  logic [Clients-1:0] window_valid_q;  // a window was committed since reset
+  logic               commit_clear_q;
+  held_t              commit_old_q;
+  held_t              commit_new_q;
+  logic [Clients-1:0] fault_q;
 
   // Out-of-range client indices are refused, so the index is only narrowed
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic index_t narrow(logic [ClientWidth-1:0] client);
     return index_t'(client);
+  endfunction
+
+  function automatic window_addr_t low(logic [AddrWidth-1:0] addr);
+    return window_addr_t'(addr);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -67,6 +84,15 @@ module ovf_part_guard
     return (addr >> Cfg.AxiAddrWidth) == '0;
   endfunction
 
+  function automatic ovf_partition_t widen(held_t held);
+    return '{
+      first: held.first,
+      last:  held.last,
+      base:  AddrWidth'(held.base),
+      limit: AddrWidth'(held.limit)
+    };
+  endfunction
+
   // COMMIT CHECK
   // The checks of every staged partition are registered, and the write only
   // selects a result. The staged value they were made on is the one
@@ -74,18 +100,21 @@ module ovf_part_guard
   // still hold the old active ranges. An APB access gives both a cycle of
   // slack, so the register port sees no change. Busy is applied in the
   // commit cycle itself.
-  ovf_partition_t               stage_seen_q[Clients];
-  logic           [Clients-1:0] stage_ok_q;
-  logic           [Clients-1:0] stage_ok;
-  index_t                       commit_index;
-  ovf_partition_t               commit_stage;
+  held_t              stage_seen_q[Clients];
+  logic [Clients-1:0] stage_ok_q;
+  logic [Clients-1:0] stage_ok;
+  index_t             commit_index;
+  held_t              commit_stage;
 
+  // The overlap compares use the low bits only. They decide nothing unless
+  // the staged window is in bounds, and then the low bits are the address.
   always_comb begin
     for (int unsigned c = 0; c < Clients; c++) begin
       stage_ok[c] = (stage_i[c].first <= stage_i[c].last)
                  && (32'(stage_i[c].last) < Tracks)
-                 && (stage_i[c].base <= stage_i[c].limit)
-                 && in_bounds(stage_i[c].limit);
+                 && in_bounds(stage_i[c].base)
+                 && in_bounds(stage_i[c].limit)
+                 && (low(stage_i[c].base) <= low(stage_i[c].limit));
       for (int unsigned other = 0; other < Clients; other++) begin
         if (other != c) begin
           if (stage_i[c].first <= active_q[other].last
@@ -93,8 +122,8 @@ module ovf_part_guard
             stage_ok[c] = 1'b0;
           end
           if (window_valid_q[other]
-              && stage_i[c].base <= active_q[other].limit
-              && active_q[other].base <= stage_i[c].limit) begin
+              && low(stage_i[c].base) <= active_q[other].limit
+              && active_q[other].base <= low(stage_i[c].limit)) begin
             stage_ok[c] = 1'b0;
           end
         end
@@ -107,8 +136,15 @@ module ovf_part_guard
       stage_ok_q   <= '0;
       stage_seen_q <= '{default: '0};
     end else begin
-      stage_ok_q   <= stage_ok;
-      stage_seen_q <= stage_i;
+      stage_ok_q <= stage_ok;
+      for (int unsigned c = 0; c < Clients; c++) begin
+        stage_seen_q[c] <= '{
+          first: stage_i[c].first,
+          last:  stage_i[c].last,
+          base:  low(stage_i[c].base),
+          limit: low(stage_i[c].limit)
+        };
+      end
     end
   end
 
@@ -122,35 +158,37 @@ module ovf_part_guard
   // ACCESS CHECKS
   logic [SlotWidth-1:0] trk_first;
   logic [SlotWidth-1:0] trk_last;
-  logic [AddrWidth-1:0] rd_base;
-  logic [AddrWidth-1:0] rd_limit;
-  logic [AddrWidth-1:0] wr_base;
-  logic [AddrWidth-1:0] wr_limit;
+  window_addr_t         rd_base;
+  window_addr_t         rd_limit;
+  window_addr_t         wr_base;
+  window_addr_t         wr_limit;
 
   assign trk_first = active_q[narrow(trk_chk_client_i)].first;
-  assign trk_last = active_q[narrow(trk_chk_client_i)].last;
-  assign rd_base = active_q[narrow(rd_chk_client_i)].base;
-  assign rd_limit = active_q[narrow(rd_chk_client_i)].limit;
-  assign wr_base = active_q[narrow(wr_chk_client_i)].base;
-  assign wr_limit = active_q[narrow(wr_chk_client_i)].limit;
+  assign trk_last  = active_q[narrow(trk_chk_client_i)].last;
+  assign rd_base   = active_q[narrow(rd_chk_client_i)].base;
+  assign rd_limit  = active_q[narrow(rd_chk_client_i)].limit;
+  assign wr_base   = active_q[narrow(wr_chk_client_i)].base;
+  assign wr_limit  = active_q[narrow(wr_chk_client_i)].limit;
 
-  assign trk_chk_ok_o = built(
-    trk_chk_client_i
-  ) && (trk_chk_slot_i >= trk_first) && (trk_chk_slot_i <= trk_last);
+  assign trk_chk_ok_o = built(trk_chk_client_i)
+                     && (trk_chk_slot_i >= trk_first)
+                     && (trk_chk_slot_i <= trk_last);
 
-  assign rd_chk_ok_o = built(
-    rd_chk_client_i
-  ) && window_valid_q[narrow(
-    rd_chk_client_i
-  )] && (rd_chk_addr_i <= rd_chk_last_i) && (rd_chk_addr_i >= rd_base) &&
-    (rd_chk_last_i <= rd_limit);
+  assign rd_chk_ok_o = built(rd_chk_client_i)
+                    && window_valid_q[narrow(rd_chk_client_i)]
+                    && in_bounds(rd_chk_addr_i)
+                    && in_bounds(rd_chk_last_i)
+                    && (low(rd_chk_addr_i) <= low(rd_chk_last_i))
+                    && (low(rd_chk_addr_i) >= rd_base)
+                    && (low(rd_chk_last_i) <= rd_limit);
 
-  assign wr_chk_ok_o = built(
-    wr_chk_client_i
-  ) && window_valid_q[narrow(
-    wr_chk_client_i
-  )] && (wr_chk_addr_i <= wr_chk_last_i) && (wr_chk_addr_i >= wr_base) &&
-    (wr_chk_last_i <= wr_limit);
+  assign wr_chk_ok_o = built(wr_chk_client_i)
+                    && window_valid_q[narrow(wr_chk_client_i)]
+                    && in_bounds(wr_chk_addr_i)
+                    && in_bounds(wr_chk_last_i)
+                    && (low(wr_chk_addr_i) <= low(wr_chk_last_i))
+                    && (low(wr_chk_addr_i) >= wr_base)
+                    && (low(wr_chk_last_i) <= wr_limit);
 
   // PARTITION REGISTERS
   // The reset window of base 0 and limit 0 grants nothing and takes no part
@@ -184,10 +222,12 @@ module ovf_part_guard
     end
   end
 
-  assign active_o       = active_q;
+  for (genvar c = 0; c < Clients; c++) begin : g_active
+    assign active_o[c] = widen(active_q[c]);
+  end
   assign commit_clear_o = commit_clear_q;
-  assign commit_old_o   = commit_old_q;
-  assign commit_new_o   = commit_new_q;
+  assign commit_old_o   = widen(commit_old_q);
+  assign commit_new_o   = widen(commit_new_q);
 
   // FAULTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,30 +248,23 @@ module ovf_part_guard
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_trk_granted_inside :
-  assert property (trk_chk_ok_o |-> built(
-    trk_chk_client_i
-  ) && trk_chk_slot_i >= active_q[narrow(
-    trk_chk_client_i
-  )].first && trk_chk_slot_i <= active_q[narrow(
-    trk_chk_client_i
-  )].last);
+  default disable iff (!rst_ni);
+
+  // Granted accesses at full address width
+  a_trk_granted_inside :
+  assert property (trk_chk_ok_o |-> built(trk_chk_client_i)
+                   && trk_chk_slot_i >= active_o[narrow(trk_chk_client_i)].first
+                   && trk_chk_slot_i <= active_o[narrow(trk_chk_client_i)].last);
   a_rd_granted_inside :
-  assert property (rd_chk_ok_o |-> built(
-    rd_chk_client_i
-  ) && rd_chk_addr_i >= active_q[narrow(
-    rd_chk_client_i
-  )].base && rd_chk_addr_i <= rd_chk_last_i && rd_chk_last_i <= active_q[narrow(
-    rd_chk_client_i
-  )].limit);
+  assert property (rd_chk_ok_o |-> built(rd_chk_client_i)
+                   && rd_chk_addr_i >= active_o[narrow(rd_chk_client_i)].base
+                   && rd_chk_addr_i <= rd_chk_last_i
+                   && rd_chk_last_i <= active_o[narrow(rd_chk_client_i)].limit);
   a_wr_granted_inside :
-  assert property (wr_chk_ok_o |-> built(
-    wr_chk_client_i
-  ) && wr_chk_addr_i >= active_q[narrow(
-    wr_chk_client_i
-  )].base && wr_chk_addr_i <= wr_chk_last_i && wr_chk_last_i <= active_q[narrow(
-    wr_chk_client_i
-  )].limit);
+  assert property (wr_chk_ok_o |-> built(wr_chk_client_i)
+                   && wr_chk_addr_i >= active_o[narrow(wr_chk_client_i)].base
+                   && wr_chk_addr_i <= wr_chk_last_i
+                   && wr_chk_last_i <= active_o[narrow(wr_chk_client_i)].limit);
   a_commit_idle_client :
   assert property (commit_valid_i && commit_ok_o |-> !client_busy_i[commit_index]);
   a_commit_clear :
@@ -239,7 +272,7 @@ module ovf_part_guard
 
   // The registered check agrees with the rule applied in the commit cycle
   a_commit_stage_settled :
-  assert property (commit_valid_i && commit_ok_o |-> stage_i[commit_index] == commit_stage);
+  assert property (commit_valid_i && commit_ok_o |-> stage_i[commit_index] == widen(commit_stage));
   a_commit_rule_now :
   assert property (commit_valid_i && commit_ok_o |-> stage_ok[commit_index]);
 
@@ -249,7 +282,7 @@ module ovf_part_guard
   logic           [Clients-1:0] committed_q;
 
   always_ff @(posedge clk_i) begin
-    active_past_q <= active_q;
+    active_past_q <= active_o;
     for (int unsigned c = 0; c < Clients; c++) begin
       committed_q[c] <= commit_valid_i && commit_ok_o && commit_index == index_t'(c);
     end
@@ -259,25 +292,26 @@ module ovf_part_guard
     ovf_partition_t active;
     ovf_partition_t active_past;
 
-    assign active      = active_q[c];
+    assign active      = active_o[c];
     assign active_past = active_past_q[c];
 
     a_slots_shaped :
-    assert property (active_q[c].first <= active_q[c].last && 32'(active_q[c].last) < Tracks);
+    assert property (active.first <= active.last && 32'(active.last) < Tracks);
     a_window_shaped :
-    assert property (window_valid_q[c] |-> active_q[c].base <= active_q[c].limit && in_bounds(
-      active_q[c].limit
-    ));
+    assert property (window_valid_q[c] |-> active.base <= active.limit && in_bounds(active.limit));
     a_stable_unless_commit :
     assert property (!committed_q[c] |-> active == active_past);
 
     for (genvar other = c + 1; other < Clients; other++) begin : g_pair
+      ovf_partition_t neighbour;
+
+      assign neighbour = active_o[other];
+
       a_slots_disjoint :
-      assert property (
-        active_q[c].last < active_q[other].first || active_q[other].last < active_q[c].first);
+      assert property (active.last < neighbour.first || neighbour.last < active.first);
       a_windows_disjoint :
       assert property (window_valid_q[c] && window_valid_q[other] |->
-        active_q[c].limit < active_q[other].base || active_q[other].limit < active_q[c].base);
+        active.limit < neighbour.base || neighbour.limit < active.base);
     end
   end
 `endif
