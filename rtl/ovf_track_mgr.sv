@@ -547,32 +547,58 @@ module ovf_track_mgr
   assign slot_valid_o = valid_q;
 
   // FREE SLOTS
-  // The encoder output is registered, so free_slot_o follows slot_valid_o one
-  // cycle later. Frame control reads it only after a step has ended.
-  logic [Clients-1:0]  free_valid_q;
-  logic [SlotWidth-1:0] free_slot_q [Clients];
+  // One encoder serves every client. A client whose valid bits or mask have
+  // changed is marked and encoded again, lowest client first, so its free
+  // slot follows one cycle after the change when it is the only one marked.
+  // Frame control reads it only after a step has ended.
+  logic [Clients-1:0]    touched;
+  logic [Clients-1:0]    stale_q;
+  logic                  stale_found;
+  logic [ClientBits-1:0] stale_client;
+  logic                  free_found;
+  logic [SlotBits-1:0]   free_index;
+  logic [Clients-1:0]    free_valid_q;
+  logic [SlotWidth-1:0]  free_slot_q [Clients];
 
-  for (genvar c = 0; c < Clients; c++) begin : g_free
-    logic                free_found;
-    logic [SlotBits-1:0] free_index;
+  always_comb begin
+    for (int c = 0; c < Clients; c++) begin
+      touched[c] = client_clear_i[c] || commit_hit[c]
+                || (birth_set && fin_req_i.client[ClientBits-1:0] == ClientBits'(c))
+                || (delete_clear && fin_client == ClientBits'(c));
+    end
+  end
 
-    ovf_prio_enc #(
-      .Width      (Tracks),
-      .IndexWidth (SlotBits)
-    ) u_free_enc (
-      .bits_i  (~valid_q),
-      .mask_i  (part_mask_q[c]),
-      .valid_o (free_found),
-      .index_o (free_index)
-    );
+  ovf_prio_enc #(
+    .Width      (Clients),
+    .IndexWidth (ClientBits)
+  ) u_stale_enc (
+    .bits_i  (stale_q),
+    .mask_i  ('1),
+    .valid_o (stale_found),
+    .index_o (stale_client)
+  );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        free_valid_q[c] <= 1'b0;
-        free_slot_q[c]  <= '0;
-      end else begin
-        free_valid_q[c] <= free_found;
-        free_slot_q[c]  <= SlotWidth'(free_index);
+  ovf_prio_enc #(
+    .Width      (Tracks),
+    .IndexWidth (SlotBits)
+  ) u_free_enc (
+    .bits_i  (~valid_q),
+    .mask_i  (part_mask_q[stale_client]),
+    .valid_o (free_found),
+    .index_o (free_index)
+  );
+
+  // Every client is encoded once after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q      <= '1;
+      free_valid_q <= '0;
+      free_slot_q  <= '{default: '0};
+    end else begin
+      stale_q <= (stale_q & ~(Clients'(stale_found) << stale_client)) | touched;
+      if (stale_found) begin
+        free_valid_q[stale_client] <= free_found;
+        free_slot_q[stale_client]  <= SlotWidth'(free_index);
       end
     end
   end
@@ -703,6 +729,20 @@ module ovf_track_mgr
   for (genvar c = 0; c < Clients; c++) begin : g_mask_check
     a_mask_follows_partition: assert property (!commit_clear_i |->
       part_mask_q[c] == range_mask(partition_i[c].first, partition_i[c].last));
+  end
+
+  // A client that is not marked holds the lowest free slot of its range
+  for (genvar c = 0; c < Clients; c++) begin : g_free_check
+    logic [Tracks-1:0] free_bits;
+    logic [Tracks-1:0] below_slot;
+
+    assign free_bits  = ~valid_q & part_mask_q[c];
+    assign below_slot = (Tracks'(1) << free_slot_q[c][SlotBits-1:0]) - Tracks'(1);
+
+    a_free_current: assert property (!stale_q[c] |-> free_valid_q[c] == (|free_bits));
+    a_free_lowest: assert property (!stale_q[c] && free_valid_q[c]
+                                    |-> free_bits[free_slot_q[c][SlotBits-1:0]]
+                                        && (free_bits & below_slot) == '0);
   end
 
   // Words written since the slot was last freed; a read of any other word
