@@ -73,6 +73,8 @@ module ovf_top
   logic                       eng_valid;
   ovf_step_req_t              eng_req;
   logic                       eng_ready;
+  logic                       eng_start_valid;
+  logic                       eng_start_ready;
   logic                       eng_done;
   ovf_step_rsp_t              eng_rsp;
   logic                       eng_step_start;
@@ -151,6 +153,7 @@ module ovf_top
   ovf_finish_req_t            fin_req;
   logic                       fin_done;
   ovf_finish_rsp_t            fin_rsp;
+  logic                       fin_drain;
   logic                       meas_valid;
   ovf_meas_req_t              meas_req;
   logic                       meas_ready;
@@ -420,11 +423,17 @@ module ovf_top
     .step_rsp_o      (step_rsp),
     .eng_valid_o     (eng_valid),
     .eng_req_o       (eng_req),
-    .eng_ready_i     (eng_ready),
+    .eng_ready_i     (eng_start_ready),
     .eng_done_i      (eng_done),
     .eng_rsp_i       (eng_rsp),
     .engine_cycles_o (engine_cycles)
   );
+
+  // A step starts only once the finish phase of the last one has drained.
+  // The drain then never meets a step, so the engine cycles of a step do not
+  // depend on how soon it follows the last one.
+  assign eng_start_valid = eng_valid && !fin_drain;
+  assign eng_start_ready = eng_ready && !fin_drain;
 
   // MATRIX ENGINE
   ovf_mx_engine #(
@@ -432,7 +441,7 @@ module ovf_top
   ) u_mx_engine (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .step_valid_i   (eng_valid),
+    .step_valid_i   (eng_start_valid),
     .step_req_i     (eng_req),
     .step_ready_o   (eng_ready),
     .step_done_o    (eng_done),
@@ -558,6 +567,7 @@ module ovf_top
     .fin_req_i        (fin_req),
     .fin_done_o       (fin_done),
     .fin_rsp_o        (fin_rsp),
+    .fin_drain_o      (fin_drain),
     .slot_valid_o     (slot_valid),
     .free_valid_o     (free_valid),
     .free_slot_o      (free_slot),

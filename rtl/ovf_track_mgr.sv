@@ -35,6 +35,7 @@ module ovf_track_mgr
   input  ovf_finish_req_t              fin_req_i,
   output logic                         fin_done_o,
   output ovf_finish_rsp_t              fin_rsp_o,
+  output logic                         fin_drain_o,
   output logic          [Cfg.Tracks-1:0] slot_valid_o,
   output logic         [Cfg.Clients-1:0] free_valid_o,
   output logic         [SlotWidth-1:0] free_slot_o     [Cfg.Clients],
@@ -357,7 +358,7 @@ module ovf_track_mgr
                              32'(status_q), 32'd0};
       end
       FinCopy: begin
-        own_valid = row_q < RowWidth'(OutputRows);
+        own_valid = !fin_drop && row_q < RowWidth'(OutputRows);
       end
       default: ;
     endcase
@@ -365,7 +366,10 @@ module ovf_track_mgr
 
   assign status_back = (fin_state_q == FinWaitStatus) && own_rvalid;
   assign rec_begin   = (fin_state_q == FinRecord) && !fin_drop;
-  assign rec_end     = (fin_state_q == FinCopy) && (back_q == (RowWidth + 1)'(OutputRows));
+  // A dropped copy ends once the rows already asked for are back
+  assign rec_end = (fin_state_q == FinCopy)
+                && (back_q == (RowWidth + 1)'(OutputRows)
+                    || (fin_drop && back_q == (RowWidth + 1)'(row_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,7 +467,8 @@ module ovf_track_mgr
     end
   end
 
-  assign fin_done_o = done_q;
+  assign fin_done_o  = done_q;
+  assign fin_drain_o = fin_busy;
   assign fin_rsp_o  = '{deleted: delete_q, record: !delete_q};
 
   // PARTITION MASKS

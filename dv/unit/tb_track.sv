@@ -669,6 +669,32 @@ module tb_track #(
       check_record(64'hb_0000, b, b, status_of(1, 0, 1, TrackTentative), 32'(10 + b), 32'd0, 48 + b, 2);
     end
 
+    // CLEAR WHILE A FINISH DRAINS
+    // First during the scratch writes, then during the record copy. Neither
+    // record reaches memory, and the slot is free again.
+    pulse_client_clear(1);
+    for (int wait_cycles = 0; wait_cycles < 16; wait_cycles += 12) begin
+      automatic longint base = 64'hd_0000 + 64'h1000 * wait_cycles;
+      pulse_out_start(1, base, 32);
+      write_rows(1, 48, 4);
+      finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 30, rsp);
+      repeat (wait_cycles) @(posedge clk);
+      check(!out_idle[1], "client idle while its finish drains");
+      check((wait_cycles == 0) ? dut.scratch_busy : (dut.fin_busy && !dut.record_reserve[1]),
+            $sformatf("finish phase at the clear %0d cycles in", wait_cycles));
+      pulse_client_clear(1);
+      while (!out_idle[1]) @(posedge clk);
+      repeat (40) @(posedge clk);
+      check(slot_valid[63:48] == '0, "valid bits after a clear under a finish");
+      check(!memory.exists(base), $sformatf("record written after a clear %0d cycles into the finish",
+                                            wait_cycles));
+    end
+    pulse_out_start(1, 64'hf_0000, 32);
+    write_rows(1, 48, 5);
+    finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 31, rsp);
+    while (!out_idle[1]) @(posedge clk);
+    check_record(64'hf_0000, 0, 0, status_of(1, 0, 1, TrackTentative), 32'd31, 32'd0, 48, 5);
+
     // Client 0 keeps its ID count
     pulse_out_start(0, 64'hc_0000, 32);
     begin
