@@ -93,7 +93,6 @@ module ovf_track_mgr
     FinReadStatus,
     FinWaitStatus,
     FinWriteStatus,
-    FinRecord,
     FinCopy
   } fin_state_e;
 
@@ -364,8 +363,11 @@ module ovf_track_mgr
     endcase
   end
 
+  // The record begins with the last write before the copy
   assign status_back = (fin_state_q == FinWaitStatus) && own_rvalid;
-  assign rec_begin   = (fin_state_q == FinRecord) && !fin_drop;
+  assign rec_begin   = !fin_drop && own_ready
+                    && ((fin_state_q == FinBirthScratch && row_q == RowWidth'(ScratchLast))
+                        || fin_state_q == FinWriteStatus);
   // A dropped copy ends once the rows already asked for are back
   assign rec_end = (fin_state_q == FinCopy)
                 && (back_q == (RowWidth + 1)'(OutputRows)
@@ -417,11 +419,12 @@ module ovf_track_mgr
         FinBirthScratch: begin
           if (fin_drop) begin
             fin_state_q <= FinIdle;
+          end else if (rec_begin) begin
+            row_q       <= '0;
+            back_q      <= '0;
+            fin_state_q <= rec_write ? FinCopy : FinIdle;
           end else if (own_ready) begin
             row_q <= row_q + 1'b1;
-            if (row_q == RowWidth'(ScratchLast)) begin
-              fin_state_q <= FinRecord;
-            end
           end
         end
 
@@ -444,15 +447,11 @@ module ovf_track_mgr
         FinWriteStatus: begin
           if (fin_drop) begin
             fin_state_q <= FinIdle;
-          end else if (own_ready) begin
-            fin_state_q <= FinRecord;
+          end else if (rec_begin) begin
+            row_q       <= '0;
+            back_q      <= '0;
+            fin_state_q <= rec_write ? FinCopy : FinIdle;
           end
-        end
-
-        FinRecord: begin
-          row_q       <= '0;
-          back_q      <= '0;
-          fin_state_q <= (rec_begin && rec_write) ? FinCopy : FinIdle;
         end
 
         default: begin
@@ -655,7 +654,7 @@ module ovf_track_mgr
     // and its client is not idle until the finish has drained.
     assign record_reserve[c] = this_client && fin_state_q inside {FinBirthRow, FinBirthScratch,
                                                                   FinReadStatus, FinWaitStatus,
-                                                                  FinWriteStatus, FinRecord};
+                                                                  FinWriteStatus};
     assign out_idle_o[c]     = out_idle[c] && !(this_client && fin_busy);
 
     assign npd_deleted_o[c] = npd_count_q[c];
