@@ -166,25 +166,38 @@ module ovf_track_mgr
   assign chk_slot_o   = grant_req.slot;
 
   // TRACK MEMORY
-  // The macro is accessed in the cycle of the grant and its read data is
+  // A read goes to the macro in the cycle of its grant and its data is
   // registered before any use, because the macro leaves only about 3 ns of
   // the cycle after its output. The port keeps its latency of two cycles.
+  // A write waits in a one-row buffer and goes to the macro in the next
+  // cycle without a read, so the wide data and bit mask reach the macro from
+  // flops. A read of the buffered row takes its words from the buffer.
   typedef enum logic [1:0] {
     FromEngine,
     FromGate,
     FromOwn
   } source_e;
 
+  logic                     grant_read;
+  logic                     grant_write;
+  logic [      RowBits-1:0] grant_addr;
+  source_e                  grant_source;
   logic                     ram_req;
   logic [      RowBits-1:0] ram_addr;
-  logic [TrackRowWidth-1:0] ram_mask;
   logic [TrackRowWidth-1:0] ram_rdata;
-  source_e                  grant_source;
+  logic                     wbuf_valid_q;
+  logic [      RowBits-1:0] wbuf_addr_q;
+  logic [TrackRowWidth-1:0] wbuf_data_q;
+  logic [TrackRowWidth-1:0] wbuf_mask_q;
+  logic [TrackRowWidth-1:0] grant_mask;
+  logic                     wbuf_hit;
 
-  assign ram_req  = chk_valid_o && chk_ok_i;
-  assign ram_addr = RowBits'({grant_req.slot, grant_req.row});
+  assign grant_read  = chk_valid_o && !grant_req.write;
+  assign grant_write = chk_valid_o && grant_req.write && chk_ok_i;
+  assign grant_addr  = RowBits'({grant_req.slot, grant_req.row});
+  assign wbuf_hit    = wbuf_valid_q && wbuf_addr_q == grant_addr;
   for (genvar w = 0; w < RowWidth; w++) begin : g_mask
-    assign ram_mask[w*WordWidth+:WordWidth] = {WordWidth{grant_req.word_mask[w]}};
+    assign grant_mask[w*WordWidth+:WordWidth] = {WordWidth{grant_req.word_mask[w]}};
   end
 
   always_comb begin
@@ -197,23 +210,45 @@ module ovf_track_mgr
     end
   end
 
+  assign ram_req  = grant_read ? chk_ok_i : wbuf_valid_q;
+  assign ram_addr = grant_read ? grant_addr : wbuf_addr_q;
+
   ovf_sram_1p #(
     .Depth (Rows),
     .Width (TrackRowWidth)
   ) u_tracks (
     .clk_i   (clk_i),
     .req_i   (ram_req),
-    .we_i    (grant_req.write),
+    .we_i    (!grant_read),
     .addr_i  (ram_addr),
-    .wdata_i (grant_req.wdata),
-    .wmask_i (ram_mask),
+    .wdata_i (wbuf_data_q),
+    .wmask_i (wbuf_mask_q),
     .rdata_o (ram_rdata)
   );
+
+  // Write buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbuf_valid_q <= 1'b0;
+    end else if (!grant_read) begin
+      wbuf_valid_q <= grant_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_write) begin
+      wbuf_addr_q <= grant_addr;
+      wbuf_data_q <= grant_req.wdata;
+      wbuf_mask_q <= grant_mask;
+    end
+  end
 
   // Read pipeline
   logic                     acc_read_q;
   logic                     acc_ok_q;
   source_e                  acc_source_q;
+  logic [TrackRowWidth-1:0] acc_fwd_mask_q;
+  logic [TrackRowWidth-1:0] acc_fwd_data_q;
   logic                     ret_valid_q;
   source_e                  ret_source_q;
   logic [TrackRowWidth-1:0] rdata_q;
@@ -226,7 +261,7 @@ module ovf_track_mgr
       ret_valid_q  <= 1'b0;
       ret_source_q <= FromEngine;
     end else begin
-      acc_read_q   <= chk_valid_o && !grant_req.write;
+      acc_read_q   <= grant_read;
       acc_ok_q     <= chk_ok_i;
       acc_source_q <= grant_source;
       ret_valid_q  <= acc_read_q;
@@ -234,10 +269,18 @@ module ovf_track_mgr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (grant_read) begin
+      acc_fwd_mask_q <= wbuf_hit ? wbuf_mask_q : '0;
+      acc_fwd_data_q <= wbuf_data_q;
+    end
+  end
+
   // A refused read returns zeros
   always_ff @(posedge clk_i) begin
     if (acc_read_q) begin
-      rdata_q <= acc_ok_q ? ram_rdata : '0;
+      rdata_q <= acc_ok_q ? (ram_rdata & ~acc_fwd_mask_q) | (acc_fwd_data_q & acc_fwd_mask_q)
+                          : '0;
     end
   end
 
@@ -725,7 +768,7 @@ module ovf_track_mgr
   a_one_port_grant: assert property ($onehot0({grant_eng, grant_gate, grant_own}));
 
   // No track write lands outside the partition of its client
-  a_write_in_partition: assert property (ram_req && grant_req.write
+  a_write_in_partition: assert property (grant_write
                                          |-> part_mask_q[grant_client][grant_slot]);
 
   // Held masks agree with the partitions outside the cycle of a commit
@@ -760,8 +803,8 @@ module ovf_track_mgr
       valid_prev_q <= '0;
     end else begin
       valid_prev_q <= valid_q;
-      if (ram_req && grant_req.write) begin
-        written_q[ram_addr] <= written_q[ram_addr] | grant_req.word_mask;
+      if (grant_write) begin
+        written_q[grant_addr] <= written_q[grant_addr] | grant_req.word_mask;
       end
       for (int s = 0; s < Tracks; s++) begin
         if (valid_prev_q[s] && !valid_q[s]) begin
@@ -773,7 +816,7 @@ module ovf_track_mgr
     end
   end
 
-  a_read_after_birth: assert property (ram_req && !grant_req.write |-> written_q[ram_addr] == '1);
+  a_read_after_birth: assert property (grant_read && chk_ok_i |-> written_q[grant_addr] == '1);
 `endif
 
 endmodule
