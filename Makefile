@@ -11,7 +11,7 @@ TOP_full  := ovf_top
 TOP_min   := ovf_build_min
 TOP_mixed := ovf_build_mixed
 
-.PHONY: all lint lint-ucode elab test formal synth clean
+.PHONY: all lint lint-ucode elab test coverage formal mutants synth clean
 all: lint elab test
 
 # LINT
@@ -61,8 +61,6 @@ test:
 	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b)))
 	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
-
-formal: formal-sched
 
 clean:
 	rm -rf $(BUILD)

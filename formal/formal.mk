@@ -1,15 +1,18 @@
-BUILD ?= build
 SBY ?= sby
 
-FORMAL_BUILD := $(BUILD)/host/formal
+FORMAL_BUILD  := $(abspath $(BUILD))/formal
+FORMAL_PROOFS := guard sched queue rd
 
-.PHONY: formal
+.PHONY: formal $(addprefix prove-,$(FORMAL_PROOFS))
 
-# Partition guard: k-induction of depth 4, so the proof is unbounded.
-# An undecided or failed proof leaves no PASS status and fails the target.
-formal:
-	@mkdir -p $(FORMAL_BUILD)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/part_guard ovf_part_guard.sby
-	@grep -q "^PASS" $(FORMAL_BUILD)/part_guard/status \
-	  || { echo "partition guard proof not passed"; exit 1; }
+# Every proof is unbounded (k-induction or abc pdr). formal/prove.sh fails
+# on a timeout or an undecided engine.
+formal: $(addprefix prove-,$(FORMAL_PROOFS))
 	@echo "formal passed"
+
+$(addprefix prove-,$(FORMAL_PROOFS)): prove-%:
+	formal/prove.sh $* $(FORMAL_BUILD)
+
+# Checkers bound into unit testbenches
+$(HOST_BUILD)/tb_client_queue/Vtb_client_queue: formal/checkers/ovf_client_queue_check.sv formal/checkers/ovf_client_queue_bind.sv
+$(FRAME_BUILD)/tb_frame/Vtb_frame: formal/checkers/ovf_frame_rd_check.sv formal/checkers/ovf_frame_rd_bind.sv

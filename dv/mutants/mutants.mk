@@ -7,17 +7,17 @@ MUTANT_TIMEOUT ?= 300
 
 # Every unit with rows in the table
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
-	$(PYTHON) scripts/mutants.py summary
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/mutants.py summary
 
 $(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
-	$(PYTHON) scripts/mutants.py run --unit $* --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
-	$(PYTHON) scripts/mutants.py summary --unit $*
+	$(PYTHON) dv/mutants/mutants.py run --unit $* --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/mutants.py summary --unit $*
 
 # Appends a unit's rows to the table. Run once, and commit before any run.
 $(addprefix mutants-draw-,$(MUTANT_UNITS)): mutants-draw-%:
-	$(PYTHON) scripts/mutants.py draw --unit $*
+	$(PYTHON) dv/mutants/mutants.py draw --unit $*
 
 # Equivalence proof of one surviving row: make mutants-prove ID=m05
 mutants-prove:
-	$(PYTHON) scripts/mutants.py prove --id $(ID) --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/mutants.py prove --id $(ID) --jobs $(MUTANT_JOBS)

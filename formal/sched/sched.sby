@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 40
+mode prove
+timeout 900
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL --top ovf_sched_formal ovf_pkg.sv ovf_sched.sv ovf_sched_formal.sv

@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 4
+timeout 900
 
 [engines]
 smtbmc yices
@@ -10,6 +11,6 @@ read_slang -DSYNTHESIS --top ovf_part_guard_fv ovf_pkg.sv ovf_part_guard.sv ovf_
 prep -top ovf_part_guard_fv
 
 [files]
-../rtl/ovf_pkg.sv
-../rtl/ovf_part_guard.sv
+../../rtl/ovf_pkg.sv
+../../rtl/ovf_part_guard.sv
 ovf_part_guard_fv.sv

@@ -7,16 +7,18 @@ import pathlib
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
 import time
 
-ROOT = pathlib.Path(__file__).resolve().parent.parent
+ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.tsv"
-WORK = ROOT / "build/mutants"
+WORK = pathlib.Path(os.environ.get("BUILD") or ROOT / "build").resolve() / "mutants"
 COLUMNS = ["id", "unit", "class", "operator", "file", "line", "test", "old", "new", "disposition"]
 MAX_WAIVED = 2
+LIVE_ROWS = 30
 
 # UNITS
 # Each RTL file names the make goal of the testbench that exercises it. Quotas
@@ -282,6 +284,14 @@ def read_table():
     return rows
 
 
+def is_removed(row):
+    return row["disposition"].startswith("removed:")
+
+
+def live_rows():
+    return [row for row in read_table() if not is_removed(row)]
+
+
 def append_rows(rows):
     with TABLE.open("a") as table:
         for row in rows:
@@ -310,7 +320,7 @@ def draw(unit):
     config = UNIT_TESTS[unit]
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
-    live = [row for row in rows if row["unit"] == unit]
+    live = [row for row in rows if row["unit"] == unit and not is_removed(row)]
     wanted = {"control": config["quota"][0], "datapath": config["quota"][1]}
     for row in live:
         wanted[row["class"]] -= 1
@@ -389,12 +399,18 @@ def run_make(tree, test, timeout, log):
         environment.update(CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(ROOT),
                            CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime")
     began = time.monotonic()
+    # The run gets its own process group, so a timeout also stops the
+    # simulator and the compilers that make started.
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace", env=environment,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout, env=environment)
-        output, status = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output, status = (expired.stdout or b"").decode(errors="replace"), None
+        output, _ = process.communicate(timeout=timeout)
+        status = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        status = None
     log.write_text(output)
     return status, output, time.monotonic() - began
 
@@ -487,7 +503,7 @@ def prove_equivalent(row, jobs=2):
 
 def run(units, jobs, timeout):
     WORK.mkdir(parents=True, exist_ok=True)
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in live_rows() if row["unit"] in units]
     for row in rows:
         (WORK / f"{row['id']}.result").unlink(missing_ok=True)
     references = {}
@@ -512,7 +528,7 @@ def run(units, jobs, timeout):
 
 
 def summary(units):
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in live_rows() if row["unit"] in units]
     counts = {}
     problems = []
     waived = 0
@@ -527,14 +543,15 @@ def summary(units):
             problems.append(f"{row['id']} survived without a new test or a proof of equivalence")
         if verdict == "notrun":
             problems.append(f"{row['id']} was not run")
+        if verdict in ("nobuild", "gone"):
+            problems.append(f"{row['id']} is {verdict}: mark it removed with that reason and draw again")
         print(f"{row['id']:4s} {row['unit']:9s} {row['class']:8s} {row['operator']:16s} "
               f"{verdict:8s} {seconds:>7s}  {row['file']}:{row['line']} {note}")
     if waived > MAX_WAIVED:
         problems.append(f"{waived} rows waived, at most {MAX_WAIVED} allowed")
     print("totals: " + ", ".join(f"{verdict} {count}" for verdict, count in sorted(counts.items())))
-    for verdict in ("nobuild", "gone"):
-        if verdict in counts:
-            print(f"note: {counts[verdict]} rows are {verdict}; remove them and draw again")
+    if len(rows) != LIVE_ROWS and set(units) == set(UNIT_TESTS):
+        problems.append(f"{len(rows)} live rows, the table must hold {LIVE_ROWS}")
     for problem in problems:
         print(f"FAIL {problem}")
     return 1 if problems else 0
@@ -542,13 +559,13 @@ def summary(units):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants.")
-    parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove"])
+    parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove", "stale"])
     parser.add_argument("--id", help="row to prove equivalent")
     parser.add_argument("--unit", action="append", choices=sorted(UNIT_TESTS))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock seconds per run")
     args = parser.parse_args()
-    drawn = sorted({row["unit"] for row in read_table()})
+    drawn = sorted({row["unit"] for row in live_rows()})
     units = args.unit or drawn
     if args.action == "draw":
         for unit in units:
@@ -561,8 +578,14 @@ def main():
                     print(f"{klass:8s} {name}:{number}: {text}")
                     for operator, new in mutations(split_comment(text)[0]):
                         print(f"    {operator:16s} {new}")
+    elif args.action == "stale":
+        for row in live_rows():
+            path = ROOT / row["file"]
+            lines = path.read_text().splitlines() if path.is_file() else []
+            if row["unit"] in units and locate(row, lines) is None:
+                print(f"{row['id']} {row['file']}:{row['line']} line gone: {row['old'].strip()}")
     elif args.action == "prove":
-        row = next(row for row in read_table() if row["id"] == args.id)
+        row = next(row for row in live_rows() if row["id"] == args.id)
         print(f"{row['id']} equivalence {prove_equivalent(row, args.jobs)}")
     elif args.action == "run":
         missing = [unit for unit in units if unit not in drawn]
