@@ -396,7 +396,8 @@ def run_make(tree, test, timeout, log):
     # so ccache, where installed, saves the runtime library and unchanged files.
     if shutil.which("ccache"):
         command.append("OBJCACHE=ccache")
-        environment.update(CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(ROOT),
+        environment.update(CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(WORK),
+                           CCACHE_NOHASHDIR="1",
                            CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime")
     began = time.monotonic()
     # The run gets its own process group, so a timeout also stops the

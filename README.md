@@ -67,20 +67,21 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 
 ## Build and test
 
-The test command is `make -j$(nproc) lint elab formal test`, which `.ci/run`
-calls after installing the Python packages. It needs Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, the IHP SG13G2 SRAM models under
-`$PDK_ROOT`, Python 3 with NumPy and the `softfloatpy` package.
+The test command is `make -j$(nproc) lint elab test coverage formal mutants`,
+which `.ci/run` calls after installing ccache and the Python packages. It
+needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and
+Yices, eqy, the IHP SG13G2 SRAM models under `$PDK_ROOT`, Python 3 with NumPy
+and the `softfloatpy` package.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, and the microcode ROM freshness check |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | partition guard proof (k-induction) and scheduler bound (bounded, depth 40) |
+| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation, and the read burst steering, with the proofs expected to fail listed in `formal/known_failures.txt` |
 | `make test` | unit testbenches and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review` |
 | `make steps` | engine cycles per step kind at the top level against the plan's step budgets |
 | `make perf`, `make fairshare` | frame-time and fair-share targets (outside CI) |
-| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` against their tests (outside CI) |
+| `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time |
 | `make coverage` | line and branch coverage of every suite (outside CI, see the known issues) |
 | `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
 
