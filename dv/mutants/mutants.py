@@ -456,6 +456,12 @@ def run_mutant(row, reference, timeout):
     else:
         verdict = "survived" if status == 0 else "killed"
     shutil.rmtree(tree, ignore_errors=True)
+    # A claim of equivalence is proved again on every run
+    if verdict == "survived" and row["disposition"].startswith("equivalent:"):
+        began = time.monotonic()
+        if prove_equivalent(row, jobs=1) == "proved":
+            verdict = "equivalent"
+        seconds += time.monotonic() - began
     return verdict, seconds
 
 
@@ -494,8 +500,11 @@ def prove_equivalent(row, jobs=2):
     # on some modules when asked to merge, so those fall back to the default.
     for partition in ("[partition *]\nmerge *\n", ""):
         (folder / "proof.eqy").write_text(design + partition + strategy)
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "work", "proof.eqy"],
-                                cwd=folder, capture_output=True, text=True)
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "work", "proof.eqy"],
+                                    cwd=folder, capture_output=True, text=True, timeout=900)
+        except subprocess.TimeoutExpired:
+            return "unproved"
         (folder / "eqy.log").write_text(result.stdout + result.stderr)
         if "Failed to partition design" not in result.stdout + result.stderr:
             break
@@ -540,8 +549,8 @@ def summary(units):
         counts[verdict] = counts.get(verdict, 0) + 1
         note = row["disposition"]
         waived += note.startswith("waived:")
-        if verdict in ("survived", "timeout") and not note.startswith(("equivalent:", "waived:")):
-            problems.append(f"{row['id']} survived without a new test or a proof of equivalence")
+        if verdict in ("survived", "timeout") and not note.startswith("waived:"):
+            problems.append(f"{row['id']} {verdict} without a new test or a proof of equivalence")
         if verdict == "notrun":
             problems.append(f"{row['id']} was not run")
         if verdict in ("nobuild", "gone"):
