@@ -14,6 +14,13 @@ seconds=$(( $(date +%s) - began ))
 status=$(awk '{print $1; exit}' "$work/$proof/status" 2>/dev/null)
 status=${status:-ERROR}
 
+# An unconnected checker or design port would be read as a free input
+if grep -q "Wire .*\\\\u_.* is used but has no driver" "$work/$proof.log"; then
+  grep -m3 "is used but has no driver" "$work/$proof.log"
+  echo "FAIL $proof: an instance port is undriven"
+  exit 1
+fi
+
 # A listed proof that finds a counterexample is a known failure. Anything
 # undecided, timed out or broken fails whether listed or not.
 reason=$(awk -v name="$proof" '$1 == name {$1 = ""; sub(/^ /, ""); print; exit}' "$here/known_failures.txt")

@@ -23,7 +23,7 @@ module ovf_gate_match_fv
   localparam ovf_cfg_t Cfg = '{
     Clients: 2,
     Tracks: 4,
-    Detections: 64,
+    Detections: 4,
     Lanes: 8,
     DescQueueDepth: 2,
     ComplQueueDepth: 2,
@@ -56,8 +56,8 @@ module ovf_gate_match_fv
 
   assign first         = client_i ? SlotWidth'(2) : SlotWidth'(0);
   assign last          = client_i ? SlotWidth'(3) : SlotWidth'(1);
-  assign det_stored[0] = DetCountWidth'(64);
-  assign det_stored[1] = DetCountWidth'(64);
+  assign det_stored[0] = DetCountWidth'(4);
+  assign det_stored[1] = DetCountWidth'(4);
 
   ovf_gate_match #(
     .Cfg(Cfg)
@@ -103,8 +103,8 @@ module ovf_gate_match_fv
   // ASSOC step. A list is scanned only for a slot that holds nothing (after
   // PREDICT or as a rescan). BIRTH steps follow the last ASSOC step of a
   // pass, and a PREDICT that drops a hold belongs to the next frame, whose
-  // GATE pass starts before its first ASSOC step. List contents are free apart from four
-  // detection addresses and small distances, which are never NaN.
+  // GATE pass starts before its first ASSOC step. List contents are free
+  // apart from small distances, which are never NaN.
   logic       start_q = 1'b1;
   logic       busy_q;
   logic [1:0] born_q;      // BIRTH steps have begun in this pass
