@@ -100,23 +100,30 @@ module ovf_gate_match_fv
 
   // STEPS OF ONE ENGINE
   // Steps run one at a time, so nothing else reaches the unit during an
-  // ASSOC step. A list is scanned only for a slot that holds nothing (after
-  // PREDICT or as a rescan). BIRTH steps follow the last ASSOC step of a
+  // ASSOC step. A list is scanned only for a slot that holds nothing, before
+  // the first ASSOC step of a pass or as the rescan an ASSOC step asked for.
+  // BIRTH steps follow the last ASSOC step of a
   // pass, and a PREDICT that drops a hold belongs to the next frame, whose
   // GATE pass starts before its first ASSOC step. List contents are free
   // apart from small distances, which are never NaN.
   logic       start_q = 1'b1;
   logic       busy_q;
+  logic       step_client_q;
   logic [1:0] born_q;      // BIRTH steps have begun in this pass
   logic [1:0] predicted_q; // PREDICT has dropped a hold, the next pass follows
+  logic [1:0] matching_q;  // ASSOC steps have begun in this pass
+  logic [1:0] rescan_q;    // the last ASSOC step asked for a rescan
+  logic [1:0] rescan_slot_q [2];
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
+      busy_q        <= 1'b0;
+      step_client_q <= 1'b0;
     end else if (start_i) begin
-      busy_q <= 1'b1;
+      busy_q        <= 1'b1;
+      step_client_q <= client_i;
     end else if (done) begin
       busy_q <= 1'b0;
     end
@@ -125,12 +132,26 @@ module ovf_gate_match_fv
   for (genvar c = 0; c < 2; c++) begin : g_born
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        born_q[c]      <= 1'b0;
-        predicted_q[c] <= 1'b0;
+        born_q[c]        <= 1'b0;
+        predicted_q[c]   <= 1'b0;
+        matching_q[c]    <= 1'b0;
+        rescan_q[c]      <= 1'b0;
+        rescan_slot_q[c] <= '0;
       end else if (pass_start_i[c] || client_clear_i[c]) begin
         born_q[c]      <= 1'b0;
         predicted_q[c] <= 1'b0;
+        matching_q[c]  <= 1'b0;
+        rescan_q[c]    <= 1'b0;
       end else begin
+        if (start_i && client_i == 1'(c)) begin
+          matching_q[c] <= 1'b1;
+        end
+        if (done && step_client_q == 1'(c)) begin
+          rescan_q[c]      <= rescan;
+          rescan_slot_q[c] <= rescan_slot[1:0];
+        end else if (list_ready_i && list_slot_i[1] == 1'(c)) begin
+          rescan_q[c] <= 1'b0;
+        end
         if (birth_i && birth_client_i == 1'(c)) begin
           born_q[c] <= 1'b1;
         end
@@ -152,6 +173,8 @@ module ovf_gate_match_fv
     end
     assume (!birth_i || birth_next_valid[birth_client_i]);
     assume (!list_ready_i || !holds[list_slot_i]);
+    assume (!list_ready_i || !matching_q[list_slot_i[1]]
+            || (rescan_q[list_slot_i[1]] && rescan_slot_q[list_slot_i[1]] == list_slot_i));
     for (int e = 0; e < WordEntries; e++) begin
       assume (list_data_i[e].key.addr < DetWidth'(4));
       assume (list_data_i[e].key.distance[31:3] == '0);

@@ -108,8 +108,11 @@ customer's figures or the plan's step budgets.
 | UPDATE hit / miss | 226 / 19 cycles | 240 / 40 | `steps` |
 | BIRTH | 69 cycles (known issue) | 50 | `steps` |
 | mutants | 30 drawn, 28 killed, 2 proved equivalent | no survivor | `mutants` |
-| partition guard proof | k-induction passes (unbounded) | | `formal` |
-| scheduler bound proof | bounded model check passes to depth 40 | | `formal` |
+| partition guard proof | k-induction passes (unbounded) | | `prove-guard` |
+| scheduler bound, a ready client waits at most Clients-1 turns | abc pdr passes (unbounded), 3 clients | | `prove-sched` |
+| client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
+| read burst steering, beats of ended frames dropped | abc pdr counterexample in 22 cycles (known issue) | | `prove-rd` |
+| `make formal`, all proofs on two jobs | 108 s | | `formal` |
 
 The full-size design has not finished synthesis in the flow yet (see the
 known issues), so `make synth` has no figures here.
