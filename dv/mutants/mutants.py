@@ -85,7 +85,8 @@ UNIT_TESTS = {
             "rtl/ovf_gate.sv": "test-gatetrack",
             "rtl/ovf_gate_birth.sv": "test-gatetrack",
             "rtl/ovf_gate_scan.sv": "test-gatetrack",
-            "rtl/ovf_gate_assoc.sv": "test-gatetrack",
+            "rtl/ovf_gate_cand.sv": "test-gatetrack",
+            "rtl/ovf_gate_match.sv": "test-gatetrack",
             "rtl/ovf_gate_slots.sv": "test-gatetrack",
             "rtl/ovf_gate_port.sv": "test-gatetrack",
             "rtl/ovf_track_mgr.sv": "test-gatetrack",
@@ -316,7 +317,7 @@ def shuffle(items, seed, directory):
     return result.stdout.splitlines()
 
 
-def draw(unit):
+def draw(unit, files=None):
     config = UNIT_TESTS[unit]
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -333,6 +334,9 @@ def draw(unit):
         wanted = {klass: remaining for klass in wanted}
     candidates = {}
     for name in config["files"]:
+        # A redraw can be held to the files that replaced the removed lines
+        if files and name not in files:
+            continue
         path = ROOT / name
         if not path.is_file():
             sys.exit(f"draw {unit}: {name} is missing")
@@ -369,7 +373,7 @@ def draw(unit):
 
 
 # RUNS
-def locate(row, lines):
+def locate(row, lines, path=None):
     """Line index of the row's old text: its own line, or the one unique line that moved."""
     # Realigned spacing does not change the line
     old = " ".join(row["old"].split())
@@ -377,6 +381,10 @@ def locate(row, lines):
     if index < len(lines) and " ".join(lines[index].split()) == old:
         return index
     matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == old]
+    # A copy of the line in a reset branch is never the mutated one
+    if len(matches) > 1 and path is not None:
+        eligible = {number - 1 for number, _, _ in eligible_lines(path)}
+        matches = [number for number in matches if number in eligible]
     return matches[0] if len(matches) == 1 else None
 
 
@@ -442,7 +450,7 @@ def run_mutant(row, reference, timeout):
     copy_tree(reference, tree)
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = locate(row, lines)
+    index = locate(row, lines, path)
     if index is None:
         return "gone", 0.0
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -480,7 +488,7 @@ def prove_equivalent(row, jobs=2):
     shutil.rmtree(folder, ignore_errors=True)
     (folder / "rtl").mkdir(parents=True)
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = locate(row, lines)
+    index = locate(row, lines, ROOT / row["file"])
     if index is None:
         return "gone"
     top = re.search(r"^module\s+(\w+)", "".join(lines), re.M)
@@ -572,6 +580,7 @@ def main():
     parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove", "stale"])
     parser.add_argument("--id", help="row to prove equivalent")
     parser.add_argument("--unit", action="append", choices=sorted(UNIT_TESTS))
+    parser.add_argument("--file", action="append", help="draw only from these files")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock seconds per run")
     args = parser.parse_args()
@@ -579,7 +588,7 @@ def main():
     units = args.unit or drawn
     if args.action == "draw":
         for unit in units:
-            draw(unit)
+            draw(unit, args.file)
     elif args.action == "candidates":
         for unit in units:
             datapath = UNIT_TESTS[unit].get("datapath", [])
@@ -592,7 +601,7 @@ def main():
         for row in live_rows():
             path = ROOT / row["file"]
             lines = path.read_text().splitlines() if path.is_file() else []
-            if row["unit"] in units and locate(row, lines) is None:
+            if row["unit"] in units and locate(row, lines, path) is None:
                 print(f"{row['id']} {row['file']}:{row['line']} line gone: {row['old'].strip()}")
     elif args.action == "prove":
         row = next(row for row in live_rows() if row["id"] == args.id)
