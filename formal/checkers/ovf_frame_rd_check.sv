@@ -11,8 +11,11 @@ module ovf_frame_rd_check
   input logic                 desc_beat_valid_o,
   input logic [          2:0] desc_beat_index_o,
   input logic [         63:0] desc_beat_o,
-  input logic                 load_kill_i,
+  input logic                 load_go_i,
+  input ovf_buffer_t          load_buffer_i,
+  input ovf_buffer_mask_t     load_kill_i,
   input logic                 load_beat_valid_o,
+  input ovf_buffer_t          load_beat_buffer_o,
   input logic [         63:0] load_beat_o,
   input logic                 load_error_o,
   input logic                 rd_req_valid_o,
@@ -32,11 +35,15 @@ module ovf_frame_rd_check
   // SHADOW OF THE BURSTS
   // A burst enters when its request first shows on the port, which is one
   // cycle after frame_rd queued it, and the cycle of desc_taken_o tells its
-  // kind. The port returns bursts in request order.
+  // kind. A list burst belongs to the buffer of the last load_go_i. The port
+  // returns bursts in request order.
+  ovf_buffer_t       walk_buffer_q;
+  ovf_buffer_t       req_buffer_q;
   logic              req_shown_q;
   logic              req_desc_q;
   logic              load_ended_q;   // a detection burst queued with the error is part of the ended list
   logic              is_desc_q  [Slots];
+  ovf_buffer_t       buffer_q   [Slots];
   logic              dead_q     [Slots];
   logic      [  4:0] beats_q    [Slots];
   count_t            count_q;
@@ -64,21 +71,29 @@ module ovf_frame_rd_check
   assign burst_open_o = taken_q != '0;
   assign burst_last_o = head_last;
 
-  assign error_ends_load = beat && head_live && !head_desc && !load_kill_i && rd_beat_i.error;
+  assign error_ends_load = beat && head_live && !head_desc && !load_kill_i[buffer_q[0]]
+                        && rd_beat_i.error;
   assign desc_expected   = beat && head_live && head_desc && !desc_kill_i;
-  assign load_expected   = beat && head_live && !head_desc && !load_kill_i && !rd_beat_i.error;
+  assign load_expected   = beat && head_live && !head_desc && !load_kill_i[buffer_q[0]]
+                        && !rd_beat_i.error;
   assign error_expected  = error_ends_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_shown_q  <= 1'b0;
-      req_desc_q   <= 1'b0;
-      load_ended_q <= 1'b0;
+      walk_buffer_q <= '0;
+      req_buffer_q  <= '0;
+      req_shown_q   <= 1'b0;
+      req_desc_q    <= 1'b0;
+      load_ended_q  <= 1'b0;
     end else begin
       req_shown_q  <= rd_req_valid_o && !rd_req_ready_i;
       load_ended_q <= error_ends_load;
+      if (load_go_i) begin
+        walk_buffer_q <= load_buffer_i;
+      end
       if (!rd_req_valid_o) begin
-        req_desc_q <= desc_taken_o;
+        req_desc_q   <= desc_taken_o;
+        req_buffer_q <= walk_buffer_q;
       end
     end
   end
@@ -87,6 +102,7 @@ module ovf_frame_rd_check
     if (!rst_ni) begin
       for (int s = 0; s < Slots; s++) begin
         is_desc_q[s] <= 1'b0;
+        buffer_q[s]  <= '0;
         dead_q[s]    <= 1'b0;
         beats_q[s]   <= '0;
       end
@@ -102,7 +118,7 @@ module ovf_frame_rd_check
       // Ends of a frame kill what it has asked for
       for (int s = 0; s < Slots; s++) begin
         if (count_t'(s) < count_q) begin
-          if (is_desc_q[s] ? desc_kill_i : (load_kill_i || error_ends_load)) begin
+          if (is_desc_q[s] ? desc_kill_i : (load_kill_i[buffer_q[s]] || error_ends_load)) begin
             dead_q[s] <= 1'b1;
           end
         end
@@ -111,23 +127,26 @@ module ovf_frame_rd_check
       if (arrive) begin
         index            = count_q;
         is_desc_q[index] <= req_desc_q;
+        buffer_q[index]  <= req_buffer_q;
         beats_q[index]   <= rd_req_o.beats;
-        dead_q[index]    <= req_desc_q ? desc_kill_i : (load_kill_i || error_ends_load || load_ended_q);
+        dead_q[index]    <= req_desc_q ? desc_kill_i : (load_kill_i[req_buffer_q] || error_ends_load || load_ended_q);
       end
 
       if (pop) begin
         for (int s = 0; s + 1 < Slots; s++) begin
           is_desc_q[s] <= is_desc_q[s+1];
+          buffer_q[s]  <= buffer_q[s+1];
           beats_q[s]   <= beats_q[s+1];
           dead_q[s]    <= dead_q[s+1]
                        || (count_t'(s + 1) < count_q
-                           && (is_desc_q[s+1] ? desc_kill_i : (load_kill_i || error_ends_load)));
+                           && (is_desc_q[s+1] ? desc_kill_i : (load_kill_i[buffer_q[s+1]] || error_ends_load)));
         end
         if (arrive) begin
           index            = count_q - 1'b1;
           is_desc_q[index] <= req_desc_q;
+        buffer_q[index]  <= req_buffer_q;
           beats_q[index]   <= rd_req_o.beats;
-          dead_q[index]    <= req_desc_q ? desc_kill_i : (load_kill_i || error_ends_load || load_ended_q);
+          dead_q[index]    <= req_desc_q ? desc_kill_i : (load_kill_i[req_buffer_q] || error_ends_load || load_ended_q);
         end
       end
 
@@ -145,6 +164,7 @@ module ovf_frame_rd_check
   logic        error_expected_q;
   logic [ 2:0] index_expected_q;
   logic [63:0] data_expected_q;
+  ovf_buffer_t buffer_expected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,12 +173,14 @@ module ovf_frame_rd_check
       error_expected_q <= 1'b0;
       index_expected_q <= '0;
       data_expected_q  <= '0;
+      buffer_expected_q <= '0;
     end else begin
       desc_expected_q  <= desc_expected;
       load_expected_q  <= load_expected;
       error_expected_q <= error_expected;
       index_expected_q <= beat_q[2:0];
       data_expected_q  <= rd_beat_i.data;
+      buffer_expected_q <= buffer_q[0];
     end
   end
 
@@ -172,7 +194,8 @@ module ovf_frame_rd_check
                       && (!desc_expected_q
                           || (desc_beat_o == data_expected_q && desc_beat_index_o == index_expected_q));
   assign load_steered  = load_beat_valid_o == load_expected_q
-                      && (!load_expected_q || load_beat_o == data_expected_q);
+                      && (!load_expected_q
+                          || (load_beat_o == data_expected_q && load_beat_buffer_o == buffer_expected_q));
   assign error_steered = load_error_o == error_expected_q;
   assign shadow_fits   = count_q <= count_t'(Depth) && taken_q <= count_q;
 
@@ -207,7 +230,8 @@ module ovf_frame_rd_check
 
   load_steered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> load_beat_valid_o == load_expected_q
-                   && (!load_expected_q || load_beat_o == data_expected_q))
+                   && (!load_expected_q
+                       || (load_beat_o == data_expected_q && load_beat_buffer_o == buffer_expected_q)))
   else $error("detection beat not steered from its own burst");
 
   error_steered_a :

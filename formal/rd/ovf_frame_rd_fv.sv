@@ -8,9 +8,10 @@ module ovf_frame_rd_fv
   input logic [  AddrWidth-1:0] desc_addr_i,
   input logic                   desc_kill_i,
   input logic                   load_go_i,
+  input ovf_buffer_t            load_buffer_i,
   input logic [  AddrWidth-1:0] load_addr_i,
   input logic [DetCountWidth:0] load_beats_i,
-  input logic                   load_kill_i,
+  input ovf_buffer_mask_t       load_kill_i,
   input logic                   rd_req_ready_i,
   input logic                   rd_beat_valid_i,
   input logic [           63:0] rd_beat_data_i,
@@ -27,6 +28,7 @@ module ovf_frame_rd_fv
   logic         desc_beat_error;
   logic         load_busy;
   logic         load_beat_valid;
+  ovf_buffer_t  load_beat_buffer;
   logic [ 63:0] load_beat;
   logic         load_error;
   logic         rd_req_valid;
@@ -54,11 +56,13 @@ module ovf_frame_rd_fv
     .desc_beat_o      (desc_beat),
     .desc_beat_error_o(desc_beat_error),
     .load_go_i        (load_go_i),
+    .load_buffer_i    (load_buffer_i),
     .load_addr_i      (load_addr_i),
     .load_beats_i     (load_beats_i),
     .load_kill_i      (load_kill_i),
     .load_busy_o      (load_busy),
     .load_beat_valid_o(load_beat_valid),
+    .load_beat_buffer_o(load_beat_buffer),
     .load_beat_o      (load_beat),
     .load_error_o     (load_error),
     .rd_req_valid_o   (rd_req_valid),
@@ -78,8 +82,11 @@ module ovf_frame_rd_fv
     .desc_beat_valid_o(desc_beat_valid),
     .desc_beat_index_o(desc_beat_index),
     .desc_beat_o      (desc_beat),
+    .load_go_i        (load_go_i),
+    .load_buffer_i    (load_buffer_i),
     .load_kill_i      (load_kill_i),
     .load_beat_valid_o(load_beat_valid),
+    .load_beat_buffer_o(load_beat_buffer),
     .load_beat_o      (load_beat),
     .load_error_o     (load_error),
     .rd_req_valid_o   (rd_req_valid),
