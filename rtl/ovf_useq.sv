@@ -16,6 +16,7 @@ module ovf_useq
     input  logic                           batch_valid_i,
     input  logic                           batch_last_i,
     input  logic                           gate_done_i,       // seen during this step
+    input  logic                           birth_ready_i,     // birth detection valid
     input  logic                           meas_busy_i,       // call issued, result not back
     input  logic                           fin_busy_i,
     input  logic           [  RowBufs-1:0] buf_busy_i,        // row read in flight
@@ -35,6 +36,7 @@ module ovf_useq
     output logic           [          2:0] b_sel_o,
     output logic           [          2:0] c_sel_o,
     output logic           [          1:0] latch_word_o,
+    output logic                           latch_direct_o,
     output logic                           negate_product_o,
     output logic                           negate_addend_o,
     output logic           [ RegWidth-1:0] wd_o,
@@ -253,7 +255,7 @@ module ovf_useq
     if (ir_q.meas_call && meas_busy_i) begin
       hazard = 1'b1;
     end
-    if (uses_bus && ir_q.bus_src == BusBirth && !gate_done_i) begin
+    if (uses_bus && ir_q.bus_src == BusBirth && !birth_ready_i) begin
       hazard = 1'b1;
     end
     if (ir_q.fin && fin_busy_i) begin
@@ -353,6 +355,7 @@ module ovf_useq
   assign b_sel_o          = ir_q.b_sel;
   assign c_sel_o          = ir_q.c_sel;
   assign latch_word_o     = ir_q.latch_word;
+  assign latch_direct_o   = ir_q.batch_ack;
   assign negate_product_o = ir_q.negate_product;
   assign negate_addend_o  = ir_q.negate_addend;
   assign wd_o             = ir_q.wd;

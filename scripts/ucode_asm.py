@@ -13,6 +13,7 @@ TARGET = ROOT / "rtl/ovf_ucode_rom.sv"
 
 PC_WIDTH = 10
 IMM_WORDS = 16
+LANE_REGS = [42, 42, 42, 42, 42, 42, 18, 44]  # register file sizes, as in ovf_mx_engine
 
 # Micro-instruction fields, most significant first, as in ovf_useq
 FIELDS = [
@@ -33,7 +34,7 @@ COND = {"miss": 0, "jmp": 1, "wlast": 2, "gend": 3}
 SEL = {"bus": 2, "y0": 3, "y1": 3, "y2": 3, "one": 4, "zero": 5, "nzero": 6}
 LATCH = {"y0": 0, "y1": 1, "y2": 2}
 FUNCS = {"MODEL": 0, "RSQRT": 1, "RECIP": 2, "SQRT": 3, "SINCOS": 4}
-KINDS = ["SETUP", "PREDICT", "GATE", "PICK", "UPDATE", "BIRTH"]
+KINDS = ["SETUP", "PREDICT", "GATE", "ASSOC", "UPDATE", "BIRTH"]
 BUS = {"lane": 1, "const": 2, "ctx": 3, "meas": 4, "birth": 5, "imm": 6, "buf": 7}
 
 
@@ -219,9 +220,23 @@ def encode(tokens, ns, labels, imms):
         raise AsmError("a call captures its own operand only from the birth detection")
     if f["trk"] == 2 and f["buf_capture"] and f["buf_sel"] == f["trk_buf"]:
         raise AsmError("write of a row buffer captured in the same instruction")
-    for reg in regs + [f["wd"]]:
-        if not 0 <= reg < 48:
-            raise AsmError(f"register {reg} out of range")
+    for lane in range(8):
+        if not f["lanes"] >> lane & 1:
+            continue
+        offset = lane if f["rel"] else 0
+        used = [regs[0] + offset] if regs else []
+        used += regs[1:]
+        if f["alt_dest"] and f["alt_lane"] == lane:
+            used.append(f["rb"])
+        else:
+            used.append(f["wd"] + offset)
+        for reg in used:
+            if not 0 <= reg < LANE_REGS[lane]:
+                raise AsmError(f"register {reg} out of range in lane {lane}")
+    if f["bus_src"] == BUS["lane"]:
+        lane, reg = f["bus_idx"] >> 6, f["bus_idx"] & 63
+        if reg >= LANE_REGS[lane]:
+            raise AsmError(f"register {reg} out of range in lane {lane}")
     word = 0
     for name, width in FIELDS:
         if not 0 <= f[name] < (1 << width):
@@ -282,7 +297,7 @@ def render(words, labels, imms):
         "    unique case (kind_i)",
     ]
     enum = {"SETUP": "StepSetup", "PREDICT": "StepPredict", "GATE": "StepGate",
-            "PICK": "StepPick", "UPDATE": "StepUpdate", "BIRTH": "StepBirth"}
+            "ASSOC": "StepAssoc", "UPDATE": "StepUpdate", "BIRTH": "StepBirth"}
     for kind in KINDS:
         out.append(f"      {enum[kind]}: entry_o = PcWidth'({labels[kind]});")
     out += ["      default: entry_o = '0;", "    endcase", "  end", "",
