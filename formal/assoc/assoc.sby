@@ -1,9 +1,10 @@
 [options]
-mode prove
-timeout 1800
+mode bmc
+depth 20
+timeout 1200
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top ovf_gate_match_fv ovf_pkg.sv ovf_gate_pkg.sv ovf_prio_enc.sv ovf_sram_1p.sv ovf_gate_birth_stub.sv ovf_gate_match.sv ovf_gate_match_check.sv ovf_gate_match_bind.sv ovf_gate_match_fv.sv

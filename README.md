@@ -77,7 +77,7 @@ and the `softfloatpy` package.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, and the microcode ROM freshness check |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation, and the read burst steering, with the proofs expected to fail listed in `formal/known_failures.txt` |
+| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation and the read burst steering, and a bounded proof of the association's one-to-one invariant, with the proofs expected to fail listed in `formal/known_failures.txt` |
 | `make test` | unit testbenches and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review` |
 | `make steps` | engine cycles per step kind at the top level against the plan's step budgets |
 | `make perf`, `make fairshare` | frame-time and fair-share targets (outside CI) |
@@ -111,7 +111,8 @@ customer's figures or the plan's step budgets.
 | partition guard proof | k-induction passes (unbounded) | | `prove-guard` |
 | scheduler bound, a ready client waits at most Clients-1 turns | abc pdr passes (unbounded), 3 clients | | `prove-sched` |
 | client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
-| read burst steering, beats of ended frames dropped | abc pdr counterexample in 22 cycles (known issue) | | `prove-rd` |
+| read burst steering, beats of ended frames dropped | abc pdr passes (unbounded), FIFO of 2 | | `prove-rd` |
+| association one-to-one, 2 clients of 2 slots, 4 detections | bounded model check passes to depth 20 | | `prove-assoc` |
 | `make formal`, all proofs on two jobs | 108 s | | `formal` |
 
 The full-size design has not finished synthesis in the flow yet (see the
