@@ -107,13 +107,13 @@ customer's figures or the plan's step budgets.
 | GATE with 32 candidates / fewer | 123 / 67 cycles (known issue) | 90 | `steps` |
 | UPDATE hit / miss | 226 / 19 cycles | 240 / 40 | `steps` |
 | BIRTH | 69 cycles (known issue) | 50 | `steps` |
-| mutants | 30 drawn, 28 killed, 2 proved equivalent | no survivor | `mutants` |
+| mutants, 30 live rows on four jobs | 24 killed, m05 proved equivalent, m14 equivalence proof unfinished after 15 minutes, 5 frame rows not run (known issue) | no survivor | `mutants` |
 | partition guard proof | k-induction passes (unbounded) | | `prove-guard` |
 | scheduler bound, a ready client waits at most Clients-1 turns | abc pdr passes (unbounded), 3 clients | | `prove-sched` |
 | client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
 | read burst steering, beats of ended frames dropped | abc pdr passes (unbounded), FIFO of 2 | | `prove-rd` |
 | association one-to-one, 2 clients of 2 slots, 4 detections | bounded model check passes to depth 20 | | `prove-assoc` |
-| `make formal`, all proofs on two jobs | 108 s | | `formal` |
+| `make formal`, all proofs on two jobs | 194 s | | `formal` |
 
 The full-size design has not finished synthesis in the flow yet (see the
 known issues), so `make synth` has no figures here.
