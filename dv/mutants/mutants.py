@@ -7,16 +7,18 @@ import pathlib
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
 import time
 
-ROOT = pathlib.Path(__file__).resolve().parent.parent
+ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.tsv"
-WORK = ROOT / "build/mutants"
+WORK = pathlib.Path(os.environ.get("BUILD") or ROOT / "build").resolve() / "mutants"
 COLUMNS = ["id", "unit", "class", "operator", "file", "line", "test", "old", "new", "disposition"]
 MAX_WAIVED = 2
+LIVE_ROWS = 30
 
 # UNITS
 # Each RTL file names the make goal of the testbench that exercises it. Quotas
@@ -83,7 +85,8 @@ UNIT_TESTS = {
             "rtl/ovf_gate.sv": "test-gatetrack",
             "rtl/ovf_gate_birth.sv": "test-gatetrack",
             "rtl/ovf_gate_scan.sv": "test-gatetrack",
-            "rtl/ovf_gate_assoc.sv": "test-gatetrack",
+            "rtl/ovf_gate_cand.sv": "test-gatetrack",
+            "rtl/ovf_gate_match.sv": "test-gatetrack",
             "rtl/ovf_gate_slots.sv": "test-gatetrack",
             "rtl/ovf_gate_port.sv": "test-gatetrack",
             "rtl/ovf_track_mgr.sv": "test-gatetrack",
@@ -282,6 +285,14 @@ def read_table():
     return rows
 
 
+def is_removed(row):
+    return row["disposition"].startswith("removed:")
+
+
+def live_rows():
+    return [row for row in read_table() if not is_removed(row)]
+
+
 def append_rows(rows):
     with TABLE.open("a") as table:
         for row in rows:
@@ -306,11 +317,11 @@ def shuffle(items, seed, directory):
     return result.stdout.splitlines()
 
 
-def draw(unit):
+def draw(unit, files=None):
     config = UNIT_TESTS[unit]
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
-    live = [row for row in rows if row["unit"] == unit]
+    live = [row for row in rows if row["unit"] == unit and not is_removed(row)]
     wanted = {"control": config["quota"][0], "datapath": config["quota"][1]}
     for row in live:
         wanted[row["class"]] -= 1
@@ -323,6 +334,9 @@ def draw(unit):
         wanted = {klass: remaining for klass in wanted}
     candidates = {}
     for name in config["files"]:
+        # A redraw can be held to the files that replaced the removed lines
+        if files and name not in files:
+            continue
         path = ROOT / name
         if not path.is_file():
             sys.exit(f"draw {unit}: {name} is missing")
@@ -359,7 +373,7 @@ def draw(unit):
 
 
 # RUNS
-def locate(row, lines):
+def locate(row, lines, path=None):
     """Line index of the row's old text: its own line, or the one unique line that moved."""
     # Realigned spacing does not change the line
     old = " ".join(row["old"].split())
@@ -367,6 +381,10 @@ def locate(row, lines):
     if index < len(lines) and " ".join(lines[index].split()) == old:
         return index
     matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == old]
+    # A copy of the line in a reset branch is never the mutated one
+    if len(matches) > 1 and path is not None:
+        eligible = {number - 1 for number, _, _ in eligible_lines(path)}
+        matches = [number for number in matches if number in eligible]
     return matches[0] if len(matches) == 1 else None
 
 
@@ -386,15 +404,22 @@ def run_make(tree, test, timeout, log):
     # so ccache, where installed, saves the runtime library and unchanged files.
     if shutil.which("ccache"):
         command.append("OBJCACHE=ccache")
-        environment.update(CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(ROOT),
+        environment.update(CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(WORK),
+                           CCACHE_NOHASHDIR="1",
                            CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime")
     began = time.monotonic()
+    # The run gets its own process group, so a timeout also stops the
+    # simulator and the compilers that make started.
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace", env=environment,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout, env=environment)
-        output, status = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output, status = (expired.stdout or b"").decode(errors="replace"), None
+        output, _ = process.communicate(timeout=timeout)
+        status = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        status = None
     log.write_text(output)
     return status, output, time.monotonic() - began
 
@@ -425,7 +450,7 @@ def run_mutant(row, reference, timeout):
     copy_tree(reference, tree)
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = locate(row, lines)
+    index = locate(row, lines, path)
     if index is None:
         return "gone", 0.0
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -439,6 +464,12 @@ def run_mutant(row, reference, timeout):
     else:
         verdict = "survived" if status == 0 else "killed"
     shutil.rmtree(tree, ignore_errors=True)
+    # A claim of equivalence is proved again on every run
+    if verdict == "survived" and row["disposition"].startswith("equivalent:"):
+        began = time.monotonic()
+        if prove_equivalent(row, jobs=1) == "proved":
+            verdict = "equivalent"
+        seconds += time.monotonic() - began
     return verdict, seconds
 
 
@@ -457,7 +488,7 @@ def prove_equivalent(row, jobs=2):
     shutil.rmtree(folder, ignore_errors=True)
     (folder / "rtl").mkdir(parents=True)
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = locate(row, lines)
+    index = locate(row, lines, ROOT / row["file"])
     if index is None:
         return "gone"
     top = re.search(r"^module\s+(\w+)", "".join(lines), re.M)
@@ -477,8 +508,11 @@ def prove_equivalent(row, jobs=2):
     # on some modules when asked to merge, so those fall back to the default.
     for partition in ("[partition *]\nmerge *\n", ""):
         (folder / "proof.eqy").write_text(design + partition + strategy)
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "work", "proof.eqy"],
-                                cwd=folder, capture_output=True, text=True)
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "work", "proof.eqy"],
+                                    cwd=folder, capture_output=True, text=True, timeout=900)
+        except subprocess.TimeoutExpired:
+            return "unproved"
         (folder / "eqy.log").write_text(result.stdout + result.stderr)
         if "Failed to partition design" not in result.stdout + result.stderr:
             break
@@ -487,7 +521,7 @@ def prove_equivalent(row, jobs=2):
 
 def run(units, jobs, timeout):
     WORK.mkdir(parents=True, exist_ok=True)
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in live_rows() if row["unit"] in units]
     for row in rows:
         (WORK / f"{row['id']}.result").unlink(missing_ok=True)
     references = {}
@@ -512,7 +546,7 @@ def run(units, jobs, timeout):
 
 
 def summary(units):
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in live_rows() if row["unit"] in units]
     counts = {}
     problems = []
     waived = 0
@@ -523,18 +557,19 @@ def summary(units):
         counts[verdict] = counts.get(verdict, 0) + 1
         note = row["disposition"]
         waived += note.startswith("waived:")
-        if verdict in ("survived", "timeout") and not note.startswith(("equivalent:", "waived:")):
-            problems.append(f"{row['id']} survived without a new test or a proof of equivalence")
+        if verdict in ("survived", "timeout") and not note.startswith("waived:"):
+            problems.append(f"{row['id']} {verdict} without a new test or a proof of equivalence")
         if verdict == "notrun":
             problems.append(f"{row['id']} was not run")
+        if verdict in ("nobuild", "gone"):
+            problems.append(f"{row['id']} is {verdict}: mark it removed with that reason and draw again")
         print(f"{row['id']:4s} {row['unit']:9s} {row['class']:8s} {row['operator']:16s} "
               f"{verdict:8s} {seconds:>7s}  {row['file']}:{row['line']} {note}")
     if waived > MAX_WAIVED:
         problems.append(f"{waived} rows waived, at most {MAX_WAIVED} allowed")
     print("totals: " + ", ".join(f"{verdict} {count}" for verdict, count in sorted(counts.items())))
-    for verdict in ("nobuild", "gone"):
-        if verdict in counts:
-            print(f"note: {counts[verdict]} rows are {verdict}; remove them and draw again")
+    if len(rows) != LIVE_ROWS and set(units) == set(UNIT_TESTS):
+        problems.append(f"{len(rows)} live rows, the table must hold {LIVE_ROWS}")
     for problem in problems:
         print(f"FAIL {problem}")
     return 1 if problems else 0
@@ -542,17 +577,18 @@ def summary(units):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants.")
-    parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove"])
+    parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove", "stale"])
     parser.add_argument("--id", help="row to prove equivalent")
     parser.add_argument("--unit", action="append", choices=sorted(UNIT_TESTS))
+    parser.add_argument("--file", action="append", help="draw only from these files")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock seconds per run")
     args = parser.parse_args()
-    drawn = sorted({row["unit"] for row in read_table()})
+    drawn = sorted({row["unit"] for row in live_rows()})
     units = args.unit or drawn
     if args.action == "draw":
         for unit in units:
-            draw(unit)
+            draw(unit, args.file)
     elif args.action == "candidates":
         for unit in units:
             datapath = UNIT_TESTS[unit].get("datapath", [])
@@ -561,8 +597,14 @@ def main():
                     print(f"{klass:8s} {name}:{number}: {text}")
                     for operator, new in mutations(split_comment(text)[0]):
                         print(f"    {operator:16s} {new}")
+    elif args.action == "stale":
+        for row in live_rows():
+            path = ROOT / row["file"]
+            lines = path.read_text().splitlines() if path.is_file() else []
+            if row["unit"] in units and locate(row, lines, path) is None:
+                print(f"{row['id']} {row['file']}:{row['line']} line gone: {row['old'].strip()}")
     elif args.action == "prove":
-        row = next(row for row in read_table() if row["id"] == args.id)
+        row = next(row for row in live_rows() if row["id"] == args.id)
         print(f"{row['id']} equivalence {prove_equivalent(row, args.jobs)}")
     elif args.action == "run":
         missing = [unit for unit in units if unit not in drawn]

@@ -67,20 +67,21 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 
 ## Build and test
 
-The test command is `make -j$(nproc) lint elab formal test`, which `.ci/run`
-calls after installing the Python packages. It needs Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, the IHP SG13G2 SRAM models under
-`$PDK_ROOT`, Python 3 with NumPy and the `softfloatpy` package.
+The test command is `make -j$(nproc) lint elab test coverage formal mutants`,
+which `.ci/run` calls after installing ccache and the Python packages. It
+needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and
+Yices, eqy, the IHP SG13G2 SRAM models under `$PDK_ROOT`, Python 3 with NumPy
+and the `softfloatpy` package.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, and the microcode ROM freshness check |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | partition guard proof (k-induction) and scheduler bound (bounded, depth 40) |
+| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation and the read burst steering, and a bounded proof of the association's one-to-one invariant, with the proofs expected to fail listed in `formal/known_failures.txt` |
 | `make test` | unit testbenches and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review` |
 | `make steps` | engine cycles per step kind at the top level against the plan's step budgets |
 | `make perf`, `make fairshare` | frame-time and fair-share targets (outside CI) |
-| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` against their tests (outside CI) |
+| `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time |
 | `make coverage` | line and branch coverage of every suite (outside CI, see the known issues) |
 | `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
 
@@ -106,9 +107,13 @@ customer's figures or the plan's step budgets.
 | GATE with 32 candidates / fewer | 123 / 67 cycles (known issue) | 90 | `steps` |
 | UPDATE hit / miss | 226 / 19 cycles | 240 / 40 | `steps` |
 | BIRTH | 69 cycles (known issue) | 50 | `steps` |
-| mutants | 30 drawn, 28 killed, 2 proved equivalent | no survivor | `mutants` |
-| partition guard proof | k-induction passes (unbounded) | | `formal` |
-| scheduler bound proof | bounded model check passes to depth 40 | | `formal` |
+| mutants, 30 live rows on four jobs in about 9 minutes | 23 killed, m05 proved equivalent, m14 waived, 5 frame rows not run (known issue) | no survivor | `mutants` |
+| partition guard proof | k-induction passes (unbounded) | | `prove-guard` |
+| scheduler bound, a ready client waits at most Clients-1 turns | abc pdr passes (unbounded), 3 clients | | `prove-sched` |
+| client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
+| read burst steering, beats of ended frames dropped | abc pdr passes (unbounded), FIFO of 2 | | `prove-rd` |
+| association one-to-one, 2 clients of 2 slots, 4 detections | bounded model check passes to depth 20 | | `prove-assoc` |
+| `make formal`, all proofs on two jobs | 194 s | | `formal` |
 
 The full-size design has not finished synthesis in the flow yet (see the
 known issues), so `make synth` has no figures here.
