@@ -11,7 +11,7 @@ TOP_full  := ovf_top
 TOP_min   := ovf_build_min
 TOP_mixed := ovf_build_mixed
 
-.PHONY: all lint lint-ucode elab test formal synth clean
+.PHONY: all lint lint-ucode elab test coverage formal mutants synth clean
 all: lint elab test
 
 # LINT
@@ -46,6 +46,7 @@ include dv/unit/gatetrack.mk
 include dv/tb/tb.mk
 include dv/tests/e2e.mk
 include dv/tests/ends.mk
+include dv/tests/buffers.mk
 include formal/formal.mk
 include syn/syn.mk
 include dv/perf/perf.mk
@@ -53,7 +54,7 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e test-multi test-review test-ends
+TOP_TESTS  := test-host test-e2e test-multi test-review test-ends test-buffers test-fairshare
 
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.
@@ -61,8 +62,6 @@ test:
 	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b)))
 	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
-
-formal: formal-sched
 
 clean:
 	rm -rf $(BUILD)

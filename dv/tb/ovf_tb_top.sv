@@ -100,6 +100,17 @@ module ovf_tb_top
       .irq_i    (irq)
   );
 
+  ovf_tb_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
   // The bench updates its own bookkeeping with blocking assignments on the
   // clock edge on purpose, and drives rst_n both ways by design.
   /* verilator lint_off BLKSEQ */
@@ -691,7 +702,9 @@ module ovf_tb_top
     bit    done;
     string log_path;
 
-    rst_n = 1'b0;
+    // The reset falls after time 0, because a random initial rst_n of 0 would
+    // give the asynchronous resets no edge before the first clock.
+    rst_n = 1'b1;
     cycle = 0;
     failures = 0;
     reported = 0;
@@ -720,6 +733,8 @@ module ovf_tb_top
     end
 
     // power-on reset
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
     repeat (PowerOnCycles) @(posedge clk);
     rst_n <= 1'b1;
 
