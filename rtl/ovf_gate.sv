@@ -82,7 +82,7 @@ module ovf_gate
   logic [ListWordWidth:0] issued_q;      // list words requested
   logic [ListWordWidth:0] taken_q;       // list words taken
   logic [ListWordWidth:0] words_q;       // list words to move
-  ovf_key_t               match_q;
+  f32_t                   match_distance_q;
   ovf_det_t               det_q;
   logic [$clog2(ResidualLatency+1)-1:0] timer_q;
   ovf_gate_rsp_t          rsp_q;
@@ -124,6 +124,8 @@ module ovf_gate
   logic [ListCountWidth-1:0] cand_count;
   logic                   cand_trunc;
   ovf_list_word_t         list_rdata_q;
+  logic [ListPosWidth-1:0] pos_rdata;
+  logic [ListPosWidth-1:0] pos_rdata_q;
 
   ovf_gate_cand u_cand (
     .clk_i               (clk_i),
@@ -191,16 +193,26 @@ module ovf_gate
   );
 
   // DETECTION READS
-  logic fsm_det_rd;
+  // BIRTH reads its detection in the start cycle and UPDATE as its held
+  // entry arrives, so the second read cycle of the buffers costs no step time.
+  logic                  birth_det_rd;
+  logic                  update_det_rd;
+  logic                  fsm_det_rd;
+  ovf_key_t              held_key;
+  logic [ClientBits-1:0] read_client;
 
-  assign fsm_det_rd    = state_q == GateDetRead;
+  assign held_key      = list_rdata_q[pos_rdata_q[WordPosWidth-1:0]].key;
+  assign birth_det_rd  = state_q == GateIdle && step_start_i && step_i.kind == StepBirth;
+  assign update_det_rd = state_q == GateEntryTake;
+  assign fsm_det_rd    = birth_det_rd || update_det_rd;
+  assign read_client   = birth_det_rd ? step_i.client[ClientBits-1:0] : client;
   assign det_rd_addr_o = scan_rd_en ? scan_rd_addr
-                       : (step_q.kind == StepBirth) ? step_q.det
-                       : match_q.addr;
+                       : birth_det_rd ? step_i.det
+                       : held_key.addr;
 
   always_comb begin
     det_rd_en_o = '0;
-    det_rd_en_o[client] = scan_rd_en || fsm_det_rd;
+    det_rd_en_o[read_client] = scan_rd_en || fsm_det_rd;
   end
 
   // MATCHING
@@ -264,9 +276,6 @@ module ovf_gate
   );
 
   // LIST STORE AND HELD POSITIONS
-  logic [ListPosWidth-1:0] pos_rdata;
-  logic [ListPosWidth-1:0] pos_rdata_q;
-
   // One word of four entries per request. Read data is registered before
   // any use, because the macro output arrives late in the cycle.
   logic                    list_req;
@@ -396,7 +405,7 @@ module ovf_gate
       words_q        <= '0;
       load_wait_q    <= 1'b0;
       load_take_q    <= 1'b0;
-      match_q        <= '0;
+      match_distance_q <= '0;
       det_q          <= '0;
       timer_q        <= '0;
       rsp_q          <= '0;
@@ -436,8 +445,9 @@ module ovf_gate
             reads_back_q   <= '0;
             rsp_q          <= '0;
             more_q         <= 1'b0;
+            timer_q        <= $bits(timer_q)'(DetReadLatency - 1);
             case (step_i.kind)
-              StepBirth: state_q <= GateDetRead;
+              StepBirth: state_q <= GateDetWait;
               StepAssoc: state_q <= GateMatch;
               default:   state_q <= GateRead;
             endcase
@@ -541,17 +551,16 @@ module ovf_gate
         end
 
         GateEntryTake: begin
-          match_q <= list_rdata_q[pos_rdata_q[WordPosWidth-1:0]].key;
-          state_q <= GateDetRead;
-        end
-
-        GateDetRead: begin
+          match_distance_q <= held_key.distance;
+          timer_q <= $bits(timer_q)'(DetReadLatency - 1);
           state_q <= GateDetWait;
         end
 
         GateDetWait: begin
           det_q <= det_rd_data_i[client];
-          if (step_q.kind == StepBirth) begin
+          if (timer_q != '0) begin
+            timer_q <= timer_q - 1'b1;
+          end else if (step_q.kind == StepBirth) begin
             birth_det_q     <= det_rd_data_i[client];
             rsp_q.det_index <= 32'(det_rd_data_i[client].index);
             state_q         <= GateDone;
@@ -576,7 +585,7 @@ module ovf_gate
         GateBatch: begin
           if (batch_ack_i) begin
             rsp_q.det_index <= 32'(det_q.index);
-            rsp_q.distance  <= match_q.distance;
+            rsp_q.distance  <= match_distance_q;
             state_q         <= GateDone;
           end
         end
@@ -659,8 +668,7 @@ module ovf_gate
   a_rescan_full: assert property (state_q == GateBoundTake |-> list_rdata_q[WordEntries-1].last
                                   && list_rdata_q[WordEntries-1].truncated);
   a_match_held: assert property (state_q == GateEntryTake |-> slot_matched_o[step_q.slot[SlotBits-1:0]]);
-  a_match_stored: assert property (state_q == GateDetRead && step_q.kind == StepUpdate
-                                   |-> 32'(match_q.addr) < 32'(det_stored_i[client]));
+  a_match_stored: assert property (update_det_rd |-> 32'(held_key.addr) < 32'(det_stored_i[client]));
   a_store_count: assert property (state_q == GateStore |-> words_q == count_words);
 `endif
 

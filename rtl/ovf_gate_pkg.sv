@@ -15,6 +15,9 @@ package ovf_gate_pkg;
   localparam int unsigned ListWordWidth   = $clog2(ListWords);
   localparam int unsigned MaxProposals    = 64;  // per ASSOC step
 
+  // Detection buffer reads, macro data registered once
+  localparam int unsigned DetReadLatency  = 2;
+
   // Key of a pair, ordered by distance and then buffer address
   typedef struct packed {
     f32_t                distance;
@@ -97,7 +100,6 @@ package ovf_gate_pkg;
     GateEntryRead,
     GateEntryWait,
     GateEntryTake,
-    GateDetRead,
     GateDetWait,
     GateResidual,
     GateResWait,

@@ -106,9 +106,16 @@ module ovf_gate_scan
   end
 
   // SCAN
+  // Reads return DetReadLatency cycles after their issue, in issue order
+  localparam int unsigned Last = DetReadLatency - 1;
+
   logic [ DetCountWidth-1:0] issue_addr_q;
-  logic                      inflight_q;
-  logic [      DetWidth-1:0] ret_addr_q;
+  logic [DetReadLatency-1:0] inflight_q;
+  lane_t                     read_addr_q [DetReadLatency];
+  logic                      returning;
+  logic                      reads_out;
+  logic [$clog2(DetReadLatency+1)-1:0] reads_count;
+  logic [      DetWidth-1:0] ret_addr;
   logic                      stop_q;
   logic                      more_q;
   logic [      DetWidth-1:0] cursor_q;
@@ -128,18 +135,29 @@ module ovf_gate_scan
   logic                      ret_above;
   logic                      ret_below;
 
+  assign returning  = inflight_q[Last];
+  assign reads_out  = inflight_q != '0;
+  assign ret_addr = read_addr_q[Last];
+
+  always_comb begin
+    reads_count = '0;
+    for (int stage = 0; stage < DetReadLatency; stage++) begin
+      reads_count = reads_count + $bits(reads_count)'(inflight_q[stage]);
+    end
+  end
+
   assign window_bad = f32_is_nan(lo_q) || f32_is_nan(hi_q);
-  assign ret_live   = inflight_q && !stop_q;
+  assign ret_live   = returning && !stop_q;
   assign ret_above  = !f32_le(det_i.range, hi_q);
   assign ret_below  = f32_lt(det_i.range, lo_q);
 
   assign issue = (state_q == ScanRun) && !stop_q && (issue_addr_q < stored_i)
-               && (32'(cand_level) + 32'(inflight_q) + 32'd1 <= CandDepth);
+               && (32'(cand_level) + 32'(reads_count) + 32'd1 <= CandDepth);
 
   assign rd_en_o   = issue;
   assign rd_addr_o = DetWidth'(issue_addr_q);
 
-  assign cand_in   = '{addr: ret_addr_q, z: {det_i.doppler, det_i.azimuth, det_i.range}};
+  assign cand_in   = '{addr: ret_addr, z: {det_i.doppler, det_i.azimuth, det_i.range}};
   assign cand_push = ret_live && !ret_above && !ret_below
                    && (examined_q < ExaminedWidth'(MaxExamined));
 
@@ -153,8 +171,8 @@ module ovf_gate_scan
       gamma_q      <= '0;
       cursor_in_q  <= '0;
       issue_addr_q <= '0;
-      inflight_q   <= 1'b0;
-      ret_addr_q   <= '0;
+      inflight_q   <= '0;
+      read_addr_q  <= '{default: '0};
       stop_q       <= 1'b0;
       more_q       <= 1'b0;
       cursor_q     <= '0;
@@ -162,9 +180,13 @@ module ovf_gate_scan
       bounded_q    <= 1'b0;
       bound_q      <= '0;
     end else begin
-      inflight_q <= issue;
+      inflight_q[0]  <= issue;
+      read_addr_q[0] <= DetWidth'(issue_addr_q);
+      for (int stage = 1; stage < DetReadLatency; stage++) begin
+        inflight_q[stage]  <= inflight_q[stage-1];
+        read_addr_q[stage] <= read_addr_q[stage-1];
+      end
       if (issue) begin
-        ret_addr_q   <= DetWidth'(issue_addr_q);
         issue_addr_q <= issue_addr_q + 1'b1;
       end
 
@@ -200,16 +222,16 @@ module ovf_gate_scan
             if (ret_above) begin
               stop_q <= 1'b1;
             end else if (ret_below) begin
-              cursor_q <= ret_addr_q + 1'b1;
+              cursor_q <= ret_addr + 1'b1;
             end else if (examined_q == ExaminedWidth'(MaxExamined)) begin
               stop_q   <= 1'b1;
               more_q   <= 1'b1;
-              cursor_q <= ret_addr_q;
+              cursor_q <= ret_addr;
             end else begin
               examined_q <= examined_q + 1'b1;
-              cursor_q   <= ret_addr_q + 1'b1;
+              cursor_q   <= ret_addr + 1'b1;
             end
-          end else if (!inflight_q && !issue && issue_addr_q >= stored_i) begin
+          end else if (!reads_out && !issue && issue_addr_q >= stored_i) begin
             stop_q <= 1'b1;
           end
         end
@@ -265,7 +287,7 @@ module ovf_gate_scan
   logic [$clog2(BatchDepth+1)-1:0] queue_count_q;
   logic                  queue_pop;
 
-  assign scan_finished = (state_q == ScanEnd) && !inflight_q;
+  assign scan_finished = (state_q == ScanEnd) && !reads_out;
   assign batch_space   = queue_count_q < $bits(queue_count_q)'(BatchDepth);
   assign cand_pop      = !cand_empty && (fill_q < FillWidth'(NumLanes)) && !batch_valid_q
                        && (state_q != ScanIdle);

@@ -324,10 +324,10 @@ module ovf_top
       .births_i           (births[c])
     );
 
-    // The gate unit samples read data one cycle after its read
+    // Buffer read data is registered behind the macro
     ovf_det_store #(
       .Cfg         (Cfg),
-      .ReadLatency (1)
+      .ReadLatency (ovf_gate_pkg::DetReadLatency)
     ) u_det_store (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

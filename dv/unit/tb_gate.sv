@@ -96,24 +96,28 @@ module tb_gate #(
   // The store is cleared with its client, as at the top level
   for (genvar c = 0; c < Clients; c++) begin : g_store
     ovf_det_store #(
-      .Cfg (Cfg)
+      .Cfg         (Cfg),
+      .ReadLatency (ovf_gate_pkg::DetReadLatency)
     ) u_det_store (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .clear_i           (client_clear[c]),
-      .r_min_i           (frame_ctx[c].params.r_min),
-      .r_max_i           (frame_ctx[c].params.r_max),
-      .load_start_i      (load_start[c]),
-      .load_beat_valid_i (load_beat_valid[c]),
-      .load_beat_i       (load_beat[c]),
-      .load_error_i      (1'b0),
-      .load_done_o       (load_done[c]),
-      .stored_o          (det_stored[c]),
-      .rejected_o        (det_rejected[c]),
-      .fences_o          (fences[c]),
-      .rd_en_i           (det_rd_en[c]),
-      .rd_addr_i         (det_rd_addr),
-      .rd_data_o         (det_rd_data[c])
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .clear_i            (ovf_buffer_mask_t'(client_clear[c])),
+      .r_min_i            (frame_ctx[c].params.r_min),
+      .r_max_i            (frame_ctx[c].params.r_max),
+      .load_start_i       (load_start[c]),
+      .load_buffer_i      ('0),
+      .load_beat_valid_i  (load_beat_valid[c]),
+      .load_beat_buffer_i ('0),
+      .load_beat_i        (load_beat[c]),
+      .load_error_i       (1'b0),
+      .load_done_o        (load_done[c]),
+      .run_buffer_i       ('0),
+      .stored_o           (det_stored[c]),
+      .rejected_o         (det_rejected[c]),
+      .fences_o           (fences[c]),
+      .rd_en_i            (det_rd_en[c]),
+      .rd_addr_i          (det_rd_addr),
+      .rd_data_o          (det_rd_data[c])
     );
   end
 
