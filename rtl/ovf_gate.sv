@@ -87,6 +87,8 @@ module ovf_gate
   logic [$clog2(ResidualLatency+1)-1:0] timer_q;
   ovf_gate_rsp_t          rsp_q;
   logic                   done_q;
+  logic                   write_cursor_q;   // row writes of a continued list
+  logic                   write_state_q;
   ovf_det_t               birth_det_q;
   logic                   takes_part;
   logic [ClientBits-1:0]  client;
@@ -145,8 +147,17 @@ module ovf_gate
     .truncated_o         (cand_trunc)
   );
 
+  logic [ListWordWidth:0] count_words;
+
+  assign count_words = (ListWordWidth + 1)'((cand_count + ListCountWidth'(WordEntries - 1))
+                                            >> WordPosWidth);
+
   // SCAN
+  // The scan starts as the step operands land. Bound and gamma are used
+  // only with the distances, well after the start.
   logic                 scan_start;
+  logic                 scan_from_read;
+  logic                 load_end;
   logic                 scan_done;
   logic                 scan_more;
   logic [DetWidth-1:0]  scan_cursor;
@@ -158,7 +169,7 @@ module ovf_gate
   logic [NumLanes-1:0]  scan_batch_mask;
   logic                 scan_batch_last;
 
-  assign scan_start = state_q == GateStart;
+  assign scan_start = scan_from_read || load_end || state_q == GateBoundTake;
 
   ovf_gate_scan u_scan (
     .clk_i           (clk_i),
@@ -289,7 +300,7 @@ module ovf_gate
 
   assign list_fsm_rd = (state_q == GateLoad && issued_q < words_q)
                     || state_q == GateBound || state_q == GateEntryRead;
-  assign list_fsm_wr = state_q == GateStore && issued_q < words_q;
+  assign list_fsm_wr = state_q == GateStore && issued_q < count_words;
   assign list_req    = match_list_req || list_fsm_rd || list_fsm_wr;
   assign list_we     = list_fsm_wr;
   assign list_slot   = match_list_req ? match_list_slot : step_q.slot;
@@ -352,6 +363,8 @@ module ovf_gate
   // TRACK PORT
   ovf_gate_port u_port (
     .state_i        (state_q),
+    .write_cursor_i (write_cursor_q),
+    .write_state_i  (write_state_q),
     .client_i       (step_q.client),
     .slot_i         (step_q.slot),
     .reads_issued_i (reads_issued_q),
@@ -366,20 +379,17 @@ module ovf_gate
   );
 
   // STEP SEQUENCE
-  logic [ListWordWidth:0] count_words;
   logic [ListWordWidth:0] saved_words;
 
-  assign count_words = (ListWordWidth + 1)'((cand_count + ListCountWidth'(WordEntries - 1))
-                                            >> WordPosWidth);
   assign saved_words = (ListWordWidth + 1)'((saved_count_q + ListCountWidth'(WordEntries - 1))
                                             >> WordPosWidth);
 
-  assign cand_clear   = state_q == GateRead && reads_back_q == reads_total
-                     && step_q.kind == StepGate;
+  assign cand_clear     = state_q == GateRead && reads_back_q == reads_total
+                       && step_q.kind == StepGate;
+  assign scan_from_read = cand_clear && step_q.first && !step_q.rescan;
   // A list word is taken two cycles after its request
   logic load_wait_q;
   logic load_take_q;
-  logic load_end;
 
   assign load_end     = state_q == GateLoad && taken_q == words_q && !load_wait_q && !load_take_q;
   assign cand_load    = state_q == GateLoad && load_take_q;
@@ -411,6 +421,8 @@ module ovf_gate
       rsp_q          <= '0;
       done_q         <= 1'b0;
       birth_det_q    <= '0;
+      write_cursor_q <= 1'b0;
+      write_state_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -470,7 +482,7 @@ module ovf_gate
               state_q   <= GateBound;
             end else if (step_q.first) begin
               bounded_q <= 1'b0;
-              state_q   <= GateStart;
+              state_q   <= GateScan;
             end else begin
               words_q <= saved_words;
               state_q <= GateLoad;
@@ -489,7 +501,7 @@ module ovf_gate
             taken_q <= taken_q + 1'b1;
           end
           if (load_end) begin
-            state_q <= GateStart;
+            state_q <= GateScan;
           end
         end
 
@@ -504,41 +516,29 @@ module ovf_gate
 
         GateBoundTake: begin
           bound_q <= list_rdata_q[WordEntries-1].key;
-          state_q <= GateStart;
-        end
-
-        GateStart: begin
           state_q <= GateScan;
         end
 
         GateScan: begin
           if (scan_done) begin
-            more_q   <= scan_more;
-            cursor_q <= scan_cursor;
-            issued_q <= '0;
-            words_q  <= count_words;
-            state_q  <= GateStore;
+            more_q          <= scan_more;
+            cursor_q        <= scan_cursor;
+            write_cursor_q  <= scan_more;
+            write_state_q   <= scan_more;
+            issued_q        <= '0;
+            state_q         <= GateStore;
           end
         end
 
+        // List words and the row writes of a continued list go out together
         GateStore: begin
-          if (issued_q < words_q) begin
+          if (issued_q < count_words) begin
             issued_q <= issued_q + 1'b1;
-          end else begin
+          end
+          if (issued_q + 1'b1 >= count_words && !write_cursor_q
+              && (!write_state_q || trk_ready_i)) begin
             rsp_q.more <= more_q;
-            state_q    <= more_q ? GateWriteCursor : GateDone;
-          end
-        end
-
-        GateWriteCursor: begin
-          if (trk_ready_i) begin
-            state_q <= GateWriteState;
-          end
-        end
-
-        GateWriteState: begin
-          if (trk_ready_i) begin
-            state_q <= GateDone;
+            state_q    <= GateDone;
           end
         end
 
@@ -602,14 +602,21 @@ module ovf_gate
         end
 
         default: begin
-          done_q  <= 1'b1;
           state_q <= GateIdle;
         end
       endcase
+
+      if (trk_valid_o && trk_ready_i && state_q == GateStore) begin
+        if (write_cursor_q) begin
+          write_cursor_q <= 1'b0;
+        end else begin
+          write_state_q <= 1'b0;
+        end
+      end
     end
   end
 
-  assign gate_done_o = done_q;
+  assign gate_done_o = done_q || state_q == GateDone;
   assign gate_rsp_o  = rsp_q;
   assign birth_det_o = birth_det_q;
 
@@ -669,7 +676,8 @@ module ovf_gate
                                   && list_rdata_q[WordEntries-1].truncated);
   a_match_held: assert property (state_q == GateEntryTake |-> slot_matched_o[step_q.slot[SlotBits-1:0]]);
   a_match_stored: assert property (update_det_rd |-> 32'(held_key.addr) < 32'(det_stored_i[client]));
-  a_store_count: assert property (state_q == GateStore |-> words_q == count_words);
+  a_writes_in_store: assert property (write_cursor_q || write_state_q |-> state_q == GateStore);
+  a_store_count: assert property (state_q == GateStore |=> $stable(cand_count));
 `endif
 
 endmodule

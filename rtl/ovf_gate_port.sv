@@ -4,6 +4,8 @@ module ovf_gate_port
   import ovf_gate_pkg::*;
 (
   input  ovf_gate_state_e                 state_i,
+  input  logic                            write_cursor_i,
+  input  logic                            write_state_i,
   input  logic            [ClientWidth-1:0] client_i,
   input  logic              [SlotWidth-1:0] slot_i,
   input  logic         [ReadCountWidth-1:0] reads_issued_i,
@@ -30,30 +32,25 @@ module ovf_gate_port
       word_mask: '0,
       wdata:     '0
     };
-    case (state_i)
-      GateRead: begin
-        valid_o = reads_issued_i < reads_total_i;
-      end
-      GateWriteCursor: begin
-        valid_o         = 1'b1;
-        req_o.row       = RowWindow;
-        req_o.write     = 1'b1;
-        req_o.word_mask = MaskCursor;
-        req_o.wdata[3*WordWidth+:WordWidth] = 32'(cursor_i);
-      end
-      GateWriteState: begin
-        valid_o         = 1'b1;
-        req_o.row       = RowList;
-        req_o.write     = 1'b1;
-        req_o.word_mask = MaskState;
-        req_o.wdata[0+:WordWidth] = bound_i.distance;
-        req_o.wdata[WordWidth+:DetWidth] = bound_i.addr;
-        req_o.wdata[WordWidth+StateCountLsb+:ListCountWidth] = count_i;
-        req_o.wdata[WordWidth+StateBoundBit] = bounded_i;
-        req_o.wdata[WordWidth+StateTruncBit] = truncated_i;
-      end
-      default: ;
-    endcase
+    if (state_i == GateRead) begin
+      valid_o = reads_issued_i < reads_total_i;
+    end else if (write_cursor_i) begin
+      valid_o         = 1'b1;
+      req_o.row       = RowWindow;
+      req_o.write     = 1'b1;
+      req_o.word_mask = MaskCursor;
+      req_o.wdata[3*WordWidth+:WordWidth] = 32'(cursor_i);
+    end else if (write_state_i) begin
+      valid_o         = 1'b1;
+      req_o.row       = RowList;
+      req_o.write     = 1'b1;
+      req_o.word_mask = MaskState;
+      req_o.wdata[0+:WordWidth] = bound_i.distance;
+      req_o.wdata[WordWidth+:DetWidth] = bound_i.addr;
+      req_o.wdata[WordWidth+StateCountLsb+:ListCountWidth] = count_i;
+      req_o.wdata[WordWidth+StateBoundBit] = bounded_i;
+      req_o.wdata[WordWidth+StateTruncBit] = truncated_i;
+    end
   end
 
 endmodule

@@ -43,7 +43,7 @@ module ovf_gate_scan
   localparam int unsigned MaxExamined   = 32;
   localparam int unsigned ExaminedWidth = $clog2(MaxExamined + 1);
   localparam int unsigned CandDepth     = 8;
-  localparam int unsigned BatchDepth    = 2;
+  localparam int unsigned BatchDepth    = 3;
   localparam int unsigned BatchPtrWidth = $clog2(BatchDepth);
   localparam int unsigned FillWidth     = $clog2(NumLanes + 1);
   localparam int unsigned TimerWidth    = $clog2(ResidualLatency + 1);
@@ -58,21 +58,16 @@ module ovf_gate_scan
 
   typedef enum logic [1:0] {
     ScanIdle,
-    ScanFence,
     ScanRun,
     ScanEnd
   } scan_state_e;
 
   // STEP OPERANDS
   scan_state_e               state_q;
-  logic                      first_q;
   f32_t [               2:0] h_q;
   f32_t                      lo_q;
   f32_t                      hi_q;
   f32_t                      gamma_q;
-  logic [      DetWidth-1:0] cursor_in_q;
-  logic                      bounded_q;
-  ovf_key_t                  bound_q;
 
   // FENCE SEARCH
   logic [FencesPerClient-1:0] fence_below;
@@ -81,7 +76,7 @@ module ovf_gate_scan
   logic [  DetCountWidth-1:0] fence_start;
 
   for (genvar f = 0; f < FencesPerClient; f++) begin : g_fence
-    assign fence_below[f] = !f32_is_nan(lo_q) && f32_lt(fences_i[f], lo_q);
+    assign fence_below[f] = !f32_is_nan(lo_i) && f32_lt(fences_i[f], lo_i);
   end
 
   ovf_prio_enc #(
@@ -146,7 +141,7 @@ module ovf_gate_scan
     end
   end
 
-  assign window_bad = f32_is_nan(lo_q) || f32_is_nan(hi_q);
+  assign window_bad = f32_is_nan(lo_i) || f32_is_nan(hi_i);
   assign ret_live   = returning && !stop_q;
   assign ret_above  = !f32_le(det_i.range, hi_q);
   assign ret_below  = f32_lt(det_i.range, lo_q);
@@ -164,12 +159,10 @@ module ovf_gate_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ScanIdle;
-      first_q      <= 1'b0;
       h_q          <= '0;
       lo_q         <= '0;
       hi_q         <= '0;
       gamma_q      <= '0;
-      cursor_in_q  <= '0;
       issue_addr_q <= '0;
       inflight_q   <= '0;
       read_addr_q  <= '{default: '0};
@@ -177,8 +170,6 @@ module ovf_gate_scan
       more_q       <= 1'b0;
       cursor_q     <= '0;
       examined_q   <= '0;
-      bounded_q    <= 1'b0;
-      bound_q      <= '0;
     end else begin
       inflight_q[0]  <= issue;
       read_addr_q[0] <= DetWidth'(issue_addr_q);
@@ -193,27 +184,16 @@ module ovf_gate_scan
       case (state_q)
         ScanIdle: begin
           if (start_i) begin
-            state_q     <= ScanFence;
-            first_q     <= first_i;
-            h_q         <= h_i;
-            lo_q        <= lo_i;
-            hi_q        <= hi_i;
-            gamma_q     <= gamma_i;
-            cursor_in_q <= cursor_i;
-            stop_q      <= 1'b0;
-            more_q      <= 1'b0;
-            examined_q  <= '0;
-            bounded_q   <= bounded_i;
-            bound_q     <= bound_i;
-          end
-        end
-
-        ScanFence: begin
-          state_q      <= ScanRun;
-          issue_addr_q <= first_q ? fence_start : DetCountWidth'(cursor_in_q);
-          cursor_q     <= first_q ? DetWidth'(fence_start) : cursor_in_q;
-          if (window_bad) begin
-            stop_q <= 1'b1;
+            state_q      <= ScanRun;
+            h_q          <= h_i;
+            lo_q         <= lo_i;
+            hi_q         <= hi_i;
+            gamma_q      <= gamma_i;
+            issue_addr_q <= first_i ? fence_start : DetCountWidth'(cursor_i);
+            cursor_q     <= first_i ? DetWidth'(fence_start) : cursor_i;
+            stop_q       <= window_bad;
+            more_q       <= 1'b0;
+            examined_q   <= '0;
           end
         end
 
@@ -266,14 +246,25 @@ module ovf_gate_scan
   );
 
   // RESIDUAL BATCHES
-  lane_t [NumLanes-1:0]  lane_q;
+  // Batch k+1 fills while batch k waits for its ack. The engine holds the two
+  // in its two latch sets, so batch k+2 may open a set only once batch k is
+  // acknowledged.
+  lane_t [NumLanes-1:0]  fill_lane_q;
   logic [FillWidth-1:0]  fill_q;
-  logic [TimerWidth-1:0] timer_q;
+  logic [TimerWidth-1:0] fill_timer_q;
+  lane_t [NumLanes-1:0]  wait_lane_q;
+  logic [FillWidth-1:0]  wait_fill_q;
+  logic [TimerWidth-1:0] wait_timer_q;
+  logic                  wait_valid_q;
   logic                  batch_valid_q;
   logic                  batch_last_q;
   logic                  scan_finished;
+  logic                  no_more;
+  logic                  batch_ack;
+  logic                  fill_close;
   logic                  batch_present;
   logic                  batch_space;
+  logic [LaneWidth-1:0]  fill_lane;
 
   // Batch queue between the ack and the use of its distances
   lane_t [NumLanes-1:0]  queue_lane_q [BatchDepth];
@@ -287,21 +278,27 @@ module ovf_gate_scan
   logic [$clog2(BatchDepth+1)-1:0] queue_count_q;
   logic                  queue_pop;
 
+  function automatic logic [BatchPtrWidth-1:0] queue_next(logic [BatchPtrWidth-1:0] pointer);
+    return (32'(pointer) == BatchDepth - 1) ? '0 : pointer + 1'b1;
+  endfunction
+
   assign scan_finished = (state_q == ScanEnd) && !reads_out;
+  assign no_more       = cand_empty && scan_finished;
+  assign batch_ack     = batch_valid_q && batch_ack_i;
   assign batch_space   = queue_count_q < $bits(queue_count_q)'(BatchDepth);
-  assign cand_pop      = !cand_empty && (fill_q < FillWidth'(NumLanes)) && !batch_valid_q
+  assign fill_close    = (fill_q == FillWidth'(NumLanes) || (fill_q != '0 && no_more))
+                       && (!wait_valid_q || batch_ack);
+  assign fill_lane     = fill_close ? '0 : fill_q[LaneWidth-1:0];
+  assign cand_pop      = !cand_empty && (fill_q < FillWidth'(NumLanes) || fill_close)
                        && (state_q != ScanIdle);
 
-  // A batch goes out once its residuals sit in the latches and it is known
-  // whether another candidate follows.
+  // A full batch goes out once it is known whether another candidate follows.
+  // A partial batch is closed only when none follows.
   always_comb begin
     batch_present = 1'b0;
-    if (!batch_valid_q && fill_q != '0 && timer_q == '0 && batch_space) begin
-      if (fill_q == FillWidth'(NumLanes)) begin
-        batch_present = !cand_empty || scan_finished;
-      end else begin
-        batch_present = cand_empty && scan_finished;
-      end
+    if (wait_valid_q && !batch_valid_q && wait_timer_q == '0 && batch_space) begin
+      batch_present = wait_fill_q != FillWidth'(NumLanes) || fill_q != '0 || !cand_empty
+                    || scan_finished;
     end
   end
 
@@ -309,36 +306,56 @@ module ovf_gate_scan
   assign res_req_o = '{
     z:         cand_head.z,
     h:         h_q,
-    lane:      LaneWidth'(fill_q),
+    lane:      fill_lane,
     all_lanes: 1'b0
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_q        <= '0;
+      fill_lane_q   <= '0;
       fill_q        <= '0;
-      timer_q       <= '0;
+      fill_timer_q  <= '0;
+      wait_lane_q   <= '0;
+      wait_fill_q   <= '0;
+      wait_timer_q  <= '0;
+      wait_valid_q  <= 1'b0;
       batch_valid_q <= 1'b0;
       batch_last_q  <= 1'b0;
     end else begin
-      if (timer_q != '0) begin
-        timer_q <= timer_q - 1'b1;
+      if (fill_timer_q != '0) begin
+        fill_timer_q <= fill_timer_q - 1'b1;
       end
+      if (wait_timer_q != '0) begin
+        wait_timer_q <= wait_timer_q - 1'b1;
+      end
+
+      if (fill_close) begin
+        wait_valid_q <= 1'b1;
+        wait_lane_q  <= fill_lane_q;
+        wait_fill_q  <= fill_q;
+        wait_timer_q <= (fill_timer_q != '0) ? fill_timer_q - 1'b1 : '0;
+        fill_q       <= '0;
+      end else if (batch_ack) begin
+        wait_valid_q <= 1'b0;
+      end
+
       if (cand_pop) begin
-        lane_q[fill_q[LaneWidth-1:0]] <= cand_head.addr;
-        fill_q  <= fill_q + 1'b1;
-        timer_q <= TimerWidth'(ResidualLatency);
+        fill_lane_q[fill_lane] <= cand_head.addr;
+        fill_q       <= FillWidth'(fill_lane) + 1'b1;
+        fill_timer_q <= TimerWidth'(ResidualLatency);
       end
+
       if (batch_present) begin
         batch_valid_q <= 1'b1;
-        batch_last_q  <= cand_empty && scan_finished;
+        batch_last_q  <= wait_fill_q != FillWidth'(NumLanes) || (fill_q == '0 && no_more);
       end
-      if (batch_valid_q && batch_ack_i) begin
+      if (batch_ack) begin
         batch_valid_q <= 1'b0;
-        fill_q        <= '0;
       end
+
       if (start_i) begin
-        fill_q <= '0;
+        fill_q       <= '0;
+        wait_valid_q <= 1'b0;
       end
     end
   end
@@ -348,7 +365,7 @@ module ovf_gate_scan
   always_comb begin
     batch_mask_o = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      batch_mask_o[lane] = FillWidth'(lane) < fill_q;
+      batch_mask_o[lane] = FillWidth'(lane) < wait_fill_q;
     end
   end
 
@@ -362,7 +379,7 @@ module ovf_gate_scan
     assign key = '{distance: dist_i[lane], addr: queue_lane_q[queue_arrive_q][lane]};
     assign arrive_pass[lane] = queue_mask_q[queue_arrive_q][lane] && !f32_is_nan(dist_i[lane])
                              && f32_le(dist_i[lane], gamma_q)
-                             && !(bounded_q && !key_lt(bound_q, key));
+                             && !(bounded_i && !key_lt(bound_i, key));
   end
 
   logic [NumLanes-1:0]  pending;
@@ -396,18 +413,18 @@ module ovf_gate_scan
       queue_read_q    <= '0;
       queue_count_q   <= '0;
     end else begin
-      if (batch_valid_q && batch_ack_i) begin
-        queue_lane_q[queue_write_q]    <= lane_q;
+      if (batch_ack) begin
+        queue_lane_q[queue_write_q]    <= wait_lane_q;
         queue_mask_q[queue_write_q]    <= batch_mask_o;
         queue_arrived_q[queue_write_q] <= 1'b0;
-        queue_write_q                  <= queue_write_q + 1'b1;
+        queue_write_q                  <= queue_next(queue_write_q);
       end
 
       if (dist_valid_i) begin
         queue_dist_q[queue_arrive_q]    <= dist_i;
         queue_pass_q[queue_arrive_q]    <= arrive_pass;
         queue_arrived_q[queue_arrive_q] <= 1'b1;
-        queue_arrive_q                  <= queue_arrive_q + 1'b1;
+        queue_arrive_q                  <= queue_next(queue_arrive_q);
       end
 
       if (pending_valid) begin
@@ -416,10 +433,10 @@ module ovf_gate_scan
 
       if (queue_pop) begin
         queue_arrived_q[queue_read_q] <= 1'b0;
-        queue_read_q                  <= queue_read_q + 1'b1;
+        queue_read_q                  <= queue_next(queue_read_q);
       end
 
-      case ({batch_valid_q && batch_ack_i, queue_pop})
+      case ({batch_ack, queue_pop})
         2'b10:   queue_count_q <= queue_count_q + 1'b1;
         2'b01:   queue_count_q <= queue_count_q - 1'b1;
         default: ;
@@ -435,8 +452,10 @@ module ovf_gate_scan
   };
 
   // STEP END
-  assign done_o = scan_finished && cand_empty && (fill_q == '0) && !batch_valid_q
-                && (queue_count_q == '0);
+  // The step may end in the cycle of the last pass, because the list store
+  // takes its words from the cycle after.
+  assign done_o = no_more && (fill_q == '0) && !wait_valid_q
+                && (queue_count_q == '0 || (queue_count_q == 1 && queue_pop));
 
   assign more_o   = more_q;
   assign cursor_o = cursor_q;
@@ -451,10 +470,12 @@ module ovf_gate_scan
   a_batch_held: assert property (batch_valid_o && !batch_ack_i |=> batch_valid_o && $stable(batch_mask_o));
   a_no_push_full: assert property (cand_push |-> !cand_full);
   a_dist_expected: assert property (dist_valid_i |-> queue_count_q != '0 && !queue_arrived_q[queue_arrive_q]);
-  a_no_res_while_batch: assert property (batch_valid_o |-> !res_req_valid_o);
+  a_set_free: assert property (res_req_valid_o && res_req_o.lane == '0 |-> !wait_valid_q || batch_ack);
+  a_fill_order: assert property (res_req_valid_o |-> 32'(res_req_o.lane) == (fill_close ? 0 : 32'(fill_q)));
+  a_queue_bound: assert property (32'(queue_count_q) <= BatchDepth);
   a_examined_bound: assert property (examined_q <= ExaminedWidth'(MaxExamined));
   a_pass_in_gate: assert property (pass_valid_o |-> f32_le(pass_key_o.distance, gamma_q));
-  a_pass_above_bound: assert property (pass_valid_o && bounded_q |-> key_lt(bound_q, pass_key_o));
+  a_pass_above_bound: assert property (pass_valid_o && bounded_i |-> key_lt(bound_i, pass_key_o));
   a_pass_stored: assert property (pass_valid_o |-> 32'(pass_key_o.addr) < 32'(stored_i));
 `endif
 

@@ -266,8 +266,14 @@ module tb_gate #(
   endtask
 
   // RESIDUAL PIPELINE AND ENGINE MODEL
-  f32_t [2:0] latch [NumLanes];
+  // Two latch sets as in the engine: a residual for lane 0 (or all lanes)
+  // opens the next set, and the ack of batch k takes set k mod 2.
+  f32_t [2:0] latch [2][NumLanes];
+  bit         set_busy [2];
+  int         open_set;
+  int         ack_set;
   int         res_due[$];
+  int         res_set[$];
   ovf_residual_req_t res_queue[$];
   int         dist_due[$];
   f32_t [NumLanes-1:0] dist_queue[$];
@@ -280,9 +286,22 @@ module tb_gate #(
     batch_ack  <= 1'b0;
     dist_valid <= 1'b0;
 
+    if (step_start && step.kind inside {StepGate, StepUpdate}) begin
+      open_set = 1;
+      ack_set  = 0;
+      set_busy = '{default: 1'b0};
+    end
+
     if (res_req_valid) begin
+      if (res_req.all_lanes || res_req.lane == '0) begin
+        open_set = 1 - open_set;
+        check(!set_busy[open_set], $sformatf("residual opens latch set %0d before its batch was taken",
+                                             open_set));
+        set_busy[open_set] = 1'b1;
+      end
       res_queue.push_back(res_req);
       res_due.push_back(cycle + ResidualLatency);
+      res_set.push_back(open_set);
       residuals_seen++;
       if (res_req.all_lanes) begin
         update_residuals++;
@@ -291,9 +310,10 @@ module tb_gate #(
     end
     if (res_due.size() != 0 && res_due[0] <= cycle) begin
       automatic ovf_residual_req_t r = res_queue.pop_front();
+      automatic int set = res_set.pop_front();
       void'(res_due.pop_front());
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (r.all_lanes || LaneWidth'(lane) == r.lane) latch[lane] = r.z;
+        if (r.all_lanes || LaneWidth'(lane) == r.lane) latch[set][lane] = r.z;
       end
     end
 
@@ -302,10 +322,16 @@ module tb_gate #(
       automatic f32_t [NumLanes-1:0] d;
       batch_ack <= 1'b1;
       batches_seen++;
+      check(set_busy[ack_set], "batch presented without its residuals");
+      foreach (res_set[i]) begin
+        check(res_set[i] != ack_set, "batch presented before its residuals landed");
+      end
+      set_busy[ack_set] = 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        automatic int tag = int'(real_of(latch[lane][2]));
+        automatic int tag = int'(real_of(latch[ack_set][lane][2]));
         d[lane] = f32(distance_of(int'(step.slot), tag));
       end
+      ack_set = 1 - ack_set;
       if (step.kind == StepGate) begin
         dist_queue.push_back(d);
         dist_due.push_back(cycle + EngineLatency + $urandom_range(4));
