@@ -89,6 +89,8 @@ module ovf_gate
   logic                   done_q;
   logic                   write_cursor_q;   // row writes of a continued list
   logic                   write_state_q;
+  logic                   store_busy_q;     // list words still to write
+  logic [SlotWidth-1:0]   store_slot_q;
   ovf_det_t               birth_det_q;
   logic                   takes_part;
   logic [ClientBits-1:0]  client;
@@ -242,7 +244,14 @@ module ovf_gate
   logic                     list_ready;
   logic                     slot_reset;
 
-  assign match_start = state_q == GateIdle && step_start_i && step_i.kind == StepAssoc;
+  // An ASSOC step waits for the list store to finish the last GATE list
+  logic                  match_wait_q;
+  logic [ClientBits-1:0] match_client;
+
+  assign match_start  = !store_busy_q
+                     && ((state_q == GateIdle && step_start_i && step_i.kind == StepAssoc)
+                      || (state_q == GateMatch && match_wait_q));
+  assign match_client = match_wait_q ? client : step_i.client[ClientBits-1:0];
   assign list_ready  = state_q == GateDone && step_q.kind == StepGate && !more_q;
   assign slot_reset  = (step_done_i && step_i.kind == StepPredict)
                     || (step_start_i && step_i.kind == StepBirth);
@@ -257,9 +266,9 @@ module ovf_gate
     .det_stored_i       (det_stored_i),
     .slot_valid_i       (slot_valid_i),
     .start_i            (match_start),
-    .client_i           (step_i.client),
-    .first_i            (partition_i[step_i.client[ClientBits-1:0]].first),
-    .last_i             (partition_i[step_i.client[ClientBits-1:0]].last),
+    .client_i           (ClientWidth'(match_client)),
+    .first_i            (partition_i[match_client].first),
+    .last_i             (partition_i[match_client].last),
     .done_o             (match_done),
     .more_o             (match_more),
     .rescan_o           (match_rescan),
@@ -300,10 +309,12 @@ module ovf_gate
 
   assign list_fsm_rd = (state_q == GateLoad && issued_q < words_q)
                     || state_q == GateBound || state_q == GateEntryRead;
-  assign list_fsm_wr = state_q == GateStore && issued_q < count_words;
+  assign list_fsm_wr = store_busy_q && issued_q < count_words;
   assign list_req    = match_list_req || list_fsm_rd || list_fsm_wr;
   assign list_we     = list_fsm_wr;
-  assign list_slot   = match_list_req ? match_list_slot : step_q.slot;
+  assign list_slot   = match_list_req ? match_list_slot
+                     : store_busy_q   ? store_slot_q
+                     : step_q.slot;
   assign list_word   = match_list_req ? match_list_word
                      : (state_q == GateEntryRead) ? ListWordWidth'(pos_rdata_q >> WordPosWidth)
                      : (state_q == GateBound) ? ListWordWidth'(ListWords - 1)
@@ -384,7 +395,7 @@ module ovf_gate
   assign saved_words = (ListWordWidth + 1)'((saved_count_q + ListCountWidth'(WordEntries - 1))
                                             >> WordPosWidth);
 
-  assign cand_clear     = state_q == GateRead && reads_back_q == reads_total
+  assign cand_clear     = state_q == GateRead && reads_back_q == reads_total && !store_busy_q
                        && step_q.kind == StepGate;
   assign scan_from_read = cand_clear && step_q.first && !step_q.rescan;
   // A list word is taken two cycles after its request
@@ -423,6 +434,9 @@ module ovf_gate
       birth_det_q    <= '0;
       write_cursor_q <= 1'b0;
       write_state_q  <= 1'b0;
+      store_busy_q   <= 1'b0;
+      store_slot_q   <= '0;
+      match_wait_q   <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -460,7 +474,10 @@ module ovf_gate
             timer_q        <= $bits(timer_q)'(DetReadLatency - 1);
             case (step_i.kind)
               StepBirth: state_q <= GateDetWait;
-              StepAssoc: state_q <= GateMatch;
+              StepAssoc: begin
+                match_wait_q <= store_busy_q;
+                state_q      <= GateMatch;
+              end
               default:   state_q <= GateRead;
             endcase
           end
@@ -470,7 +487,7 @@ module ovf_gate
           if (trk_valid_o && trk_ready_i) begin
             reads_issued_q <= reads_issued_q + 1'b1;
           end
-          if (reads_back_q == reads_total) begin
+          if (reads_back_q == reads_total && !store_busy_q) begin
             issued_q    <= '0;
             taken_q     <= '0;
             load_wait_q <= 1'b0;
@@ -519,26 +536,25 @@ module ovf_gate
           state_q <= GateScan;
         end
 
+        // The list words are written behind the step end, so only the
+        // row writes of a continued list remain in the step.
         GateScan: begin
           if (scan_done) begin
-            more_q          <= scan_more;
-            cursor_q        <= scan_cursor;
-            write_cursor_q  <= scan_more;
-            write_state_q   <= scan_more;
-            issued_q        <= '0;
-            state_q         <= GateStore;
+            more_q         <= scan_more;
+            cursor_q       <= scan_cursor;
+            write_cursor_q <= scan_more;
+            write_state_q  <= scan_more;
+            rsp_q.more     <= scan_more;
+            issued_q       <= '0;
+            store_busy_q   <= 1'b1;
+            store_slot_q   <= step_q.slot;
+            state_q        <= scan_more ? GateStore : GateDone;
           end
         end
 
-        // List words and the row writes of a continued list go out together
         GateStore: begin
-          if (issued_q < count_words) begin
-            issued_q <= issued_q + 1'b1;
-          end
-          if (issued_q + 1'b1 >= count_words && !write_cursor_q
-              && (!write_state_q || trk_ready_i)) begin
-            rsp_q.more <= more_q;
-            state_q    <= GateDone;
+          if (!write_cursor_q && (!write_state_q || trk_ready_i)) begin
+            state_q <= GateDone;
           end
         end
 
@@ -591,6 +607,9 @@ module ovf_gate
         end
 
         GateMatch: begin
+          if (match_start) begin
+            match_wait_q <= 1'b0;
+          end
           if (match_done) begin
             rsp_q.more      <= match_more;
             rsp_q.rescan    <= match_rescan;
@@ -605,6 +624,16 @@ module ovf_gate
           state_q <= GateIdle;
         end
       endcase
+
+      // List store writer
+      if (store_busy_q) begin
+        if (issued_q < count_words) begin
+          issued_q <= issued_q + 1'b1;
+        end
+        if (issued_q + 1'b1 >= count_words) begin
+          store_busy_q <= 1'b0;
+        end
+      end
 
       if (trk_valid_o && trk_ready_i && state_q == GateStore) begin
         if (write_cursor_q) begin
@@ -677,7 +706,8 @@ module ovf_gate
   a_match_held: assert property (state_q == GateEntryTake |-> slot_matched_o[step_q.slot[SlotBits-1:0]]);
   a_match_stored: assert property (update_det_rd |-> 32'(held_key.addr) < 32'(det_stored_i[client]));
   a_writes_in_store: assert property (write_cursor_q || write_state_q |-> state_q == GateStore);
-  a_store_count: assert property (state_q == GateStore |=> $stable(cand_count));
+  a_store_count: assert property (store_busy_q |=> $stable(cand_count));
+  a_store_alone: assert property (store_busy_q |-> !list_fsm_rd && !match_list_req);
 `endif
 
 endmodule
