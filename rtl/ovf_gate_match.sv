@@ -616,50 +616,38 @@ module ovf_gate_match
   assign lose_index  = holder_q.slot[SlotBits-1:0];
   assign take_free   = find_new || prefetch_issue;
 
-  // Free bits have one writer a cycle: GATE ends and slot resets fall in
-  // other steps than the takes and returns of an ASSOC step.
-  logic                give_back;
-  logic                free_write;
-  logic [SlotBits-1:0] free_index_wr;
-  logic                free_value;
-  logic                hold_write;
-  logic [SlotBits-1:0] hold_index_wr;
+  // A GATE list written behind its step end can land in the cycle in which
+  // another client's step resets a slot, so every source writes its own bit.
+  logic give_back;
 
   assign give_back = state_q == MatchEnd && prefetch_q != PrefetchNone;
-
-  always_comb begin
-    free_write    = 1'b1;
-    free_index_wr = take_index;
-    free_value    = 1'b0;
-    if (give_back) begin
-      free_index_wr = prefetch_slot_q[SlotBits-1:0];
-      free_value    = 1'b1;
-    end else if (list_ready_i) begin
-      free_index_wr = list_index;
-      free_value    = list_filled_i;
-    end else if (slot_reset_i) begin
-      free_index_wr = reset_index;
-    end else begin
-      free_write = take_free;
-    end
-  end
-
-  assign hold_write    = (decide && wins) || slot_reset_i;
-  assign hold_index_wr = slot_reset_i ? reset_index : win_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q  <= '0;
       holds_q <= '0;
     end else begin
-      if (free_write) begin
-        free_q[free_index_wr] <= free_value;
+      if (take_free) begin
+        free_q[take_index] <= 1'b0;
       end
+      if (give_back) begin
+        free_q[prefetch_slot_q[SlotBits-1:0]] <= 1'b1;
+      end
+      if (list_ready_i) begin
+        free_q[list_index] <= list_filled_i;
+      end
+      if (slot_reset_i) begin
+        free_q[reset_index] <= 1'b0;
+      end
+
       if (decide && displaces) begin
         holds_q[lose_index] <= 1'b0;
       end
-      if (hold_write) begin
-        holds_q[hold_index_wr] <= !slot_reset_i;
+      if (decide && wins) begin
+        holds_q[win_index] <= 1'b1;
+      end
+      if (slot_reset_i) begin
+        holds_q[reset_index] <= 1'b0;
       end
     end
   end
@@ -745,7 +733,9 @@ module ovf_gate_match
   a_step_bound: assert property (32'(count_q) <= MaxProposals);
   a_birth_unheld: assert property (birth_i |-> !held_bits_q[birth_client][birth_addr]);
   a_one_mark: assert property (!(birth_i && decide));
-  a_one_free_writer: assert property ($onehot0({give_back, list_ready_i, slot_reset_i, take_free}));
+  a_one_step_writer: assert property ($onehot0({give_back, take_free}));
+  a_reset_not_listed: assert property (!(list_ready_i && slot_reset_i && list_index == reset_index));
+  a_reset_not_matched: assert property (!(slot_reset_i && decide));
   a_free_not_holding: assert property ((free_q & holds_q) == '0);
   a_one_holder_port_use: assert property (!(hold_rd_now && wr_now));
   a_one_list_read: assert property (!(prefetch_issue && next_word_issue));
