@@ -53,13 +53,14 @@ include dv/perf/perf.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 
-UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e test-multi test-review test-ends test-buffers test-fairshare
+UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack test-gate-match
+TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf test-ends \
+	test-buffers test-fairshare
 
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.
 test:
-	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b)))
+	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b))) perf-tb
 	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
 

@@ -5,7 +5,7 @@
 COV_MIN    ?= 90
 COV_DIR    := $(BUILD)/cov_report
 COV_SIMS    = $(FMA_BUILD) $(MEAS_BUILD) $(ENGINE_BUILD) $(HOST_BUILD) $(FRAME_BUILD) \
-	$(GT_BUILD) $(BUILD)/tb
+	$(GT_BUILD) $(GM_BUILD) $(BUILD)/tb
 PYTHON     ?= python3
 
 .PHONY: coverage coverage-report coverage-clear

@@ -43,7 +43,7 @@ fairshare: multi-tb
 
 # Directed cases of the second plan review. review-long holds the runs of
 # a minute or more and is left out of CI.
-REVIEW_BUILD    ?= build/review
+REVIEW_BUILD    ?= $(BUILD)/review
 REVIEW_TB_BUILD ?= $(MULTI_TB_BUILD)
 REVIEW_BIN      := $(REVIEW_TB_BUILD)/tb/obj/Vovf_tb_top
 REVIEW_ARGS     ?=
@@ -53,7 +53,7 @@ REVIEW_ARGS     ?=
 review-tb:
 	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(REVIEW_TB_BUILD) TB_JOBS=$(E2E_JOBS)
 
-test-review: review-tb test-assoc test-perf
+test-review: review-tb
 	python3 dv/tests/run_multi.py --group review --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \
 	  --jobs $(E2E_JOBS) $(REVIEW_ARGS)
 

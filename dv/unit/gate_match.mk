@@ -4,9 +4,13 @@ GM_BUILD   ?= $(BUILD)/gate_match
 GM_RTL_DIR ?= rtl
 GM_SETS    ?= 400
 GM_SEED    ?= 1
+GM_SIM_SEED := 131
 GM_RTL     := $(addprefix $(GM_RTL_DIR)/,ovf_pkg.sv ovf_gate_pkg.sv ovf_sram_1p.sv \
 	ovf_prio_enc.sv ovf_gate_birth.sv ovf_gate_match.sv)
-GM_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+
+include dv/coverage/sim.mk
+
+GM_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
 	-MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: test-gate-match
@@ -19,5 +23,6 @@ test-gate-match: $(GM_BUILD)/sim/Vtb_gate_match
 	  grep -q '^TEST PASSED tb_gate_match' $(GM_BUILD)/tb_gate_match.log
 
 $(GM_BUILD)/sim/Vtb_gate_match: $(GM_RTL) dv/unit/tb_gate_match.sv
-	@mkdir -p $(dir $@)
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) $(GM_VFLAGS) --top-module tb_gate_match -Mdir $(dir $@) $^
+	$(call sim_wrap,$@,$(GM_SIM_SEED))
