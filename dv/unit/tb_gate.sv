@@ -292,7 +292,8 @@ module tb_gate #(
       set_busy = '{default: 1'b0};
     end
 
-    if (res_req_valid) begin
+    // Outputs are sampled only out of reset, because they start from random values
+    if (rst_n && res_req_valid) begin
       if (res_req.all_lanes || res_req.lane == '0) begin
         open_set = 1 - open_set;
         check(!set_busy[open_set], $sformatf("residual opens latch set %0d before its batch was taken",
@@ -318,7 +319,7 @@ module tb_gate #(
     end
 
     // The batch is copied and acknowledged, its distances follow later
-    if (batch_valid && !batch_ack && $urandom_range(3) == 0) begin
+    if (rst_n && batch_valid && !batch_ack && $urandom_range(3) == 0) begin
       automatic f32_t [NumLanes-1:0] d;
       batch_ack <= 1'b1;
       batches_seen++;
