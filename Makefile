@@ -47,6 +47,7 @@ include dv/tb/tb.mk
 include dv/tests/e2e.mk
 include dv/tests/ends.mk
 include dv/tests/buffers.mk
+include dv/tests/resets.mk
 include formal/formal.mk
 include syn/syn.mk
 include dv/perf/perf.mk
@@ -54,7 +55,8 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e test-multi test-review test-ends test-buffers test-fairshare
+TOP_TESTS  := test-host test-e2e test-multi test-review test-ends test-buffers test-fairshare \
+	test-resets
 
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.

@@ -17,6 +17,17 @@ module ovf_tb_cover
   localparam logic [2:0] KindPredict = 3'd1;
   localparam real Pi = 3.1415927410125732;  // binary32 pi, 0x40490FDB
 
+  // Binary32 words are widened to binary64 here, because $bitstoshortreal in
+  // this simulator reads its argument as a binary64 pattern. Subnormals read
+  // as zero.
+  function automatic real binary32_value(logic [31:0] bits);
+    logic [63:0] wide;
+    if (bits[30:23] == '0) return 0.0;
+    wide = {bits[31], 11'(bits[30:23]) + 11'd896, bits[22:0], 29'd0};
+    if (bits[30:23] == '1) wide[62:52] = '1;
+    return $bitstoreal(wide);
+  endfunction
+
   typedef enum int {
     ErrAborted,
     ErrDescAddress,
@@ -160,6 +171,7 @@ module ovf_tb_cover
     logic       stepped_q;
     logic [2:0] kind_q;
     int         desc_read_errors;
+    bit         desc_errored;  // the descriptor being read has had an error beat
 
     assign frame_busy = ovf_tb_top.u_dut.frame_busy[c];
     assign fetching   = ovf_tb_top.u_dut.g_client[c].u_frame_ctl.u_rd.desc_busy_o;
@@ -203,12 +215,17 @@ module ovf_tb_cover
       entry = ovf_tb_top.u_dut.compl_entry[c];
       if (!rst_ni) begin
         desc_read_errors = 0;
+        desc_errored = 0;
       end else begin
-        if (ovf_tb_top.u_dut.g_client[c].u_frame_ctl.u_rd.desc_beat_valid_o
-            && ovf_tb_top.u_dut.g_client[c].u_frame_ctl.u_rd.desc_beat_error_o) begin
-          bus_error_cov.sample(XferDescriptor, read_resp_q[c]);
+        // One count for each descriptor with an error on any of its beats
+        if (ovf_tb_top.u_dut.g_client[c].u_frame_ctl.u_rd.desc_beat_valid_o) begin
           if (ovf_tb_top.u_dut.g_client[c].u_frame_ctl.u_rd.desc_beat_index_o == '0)
-            desc_read_errors++;
+            desc_errored = 0;
+          if (ovf_tb_top.u_dut.g_client[c].u_frame_ctl.u_rd.desc_beat_error_o) begin
+            bus_error_cov.sample(XferDescriptor, read_resp_q[c]);
+            if (!desc_errored) desc_read_errors++;
+            desc_errored = 1;
+          end
         end
         if (ovf_tb_top.u_dut.load_error[c]) bus_error_cov.sample(XferDetections, read_resp_q[c]);
 
@@ -344,10 +361,8 @@ module ovf_tb_cover
                  && 13'(ovf_tb_top.u_dut.rd_req[c].addr[11:0])
                     + 13'({ovf_tb_top.u_dut.rd_req[c].beats, 3'b000}) > 13'h1000;
     end
-    /* verilator lint_off SHORTREAL */
-    azimuth_step = real'($bitstoshortreal(ovf_tb_top.u_dut.res_req.z[1]))
-                 - real'($bitstoshortreal(ovf_tb_top.u_dut.res_req.h[1]));
-    /* verilator lint_on SHORTREAL */
+    azimuth_step = binary32_value(ovf_tb_top.u_dut.res_req.z[1])
+                 - binary32_value(ovf_tb_top.u_dut.res_req.h[1]);
   end
 
   c_desc_queue_full :
