@@ -186,6 +186,7 @@ Corner cases
    * - Azimuth residual across plus or minus pi
      - ``test-e2e`` ``azimuth_wrap``; ``test-meas``
      - ``c_azimuth_across_plus_pi``, ``c_azimuth_across_minus_pi``
+       (the residual before it is wrapped)
    * - A target at minimum range
      - ``test-e2e`` ``minimum_range``
      - ``c_predict_below_rmin``, ``error_cg.client_error`` below_rmin
@@ -204,9 +205,11 @@ Errors
 
 Each row of the error table of the specification is covered for every
 client by ``error_cg.client_error``, which is sampled on every completion.
-A descriptor error is counted as an address error when its TAG is 0 and no
-descriptor beat of the client answered an error, as a read error when one
-did, and as a field error when its TAG is not 0. SLVERR and DECERR are
+``test-resets`` ``client_errors`` gives every client each error in turn
+while the other clients run, with a checked frame after each. A descriptor
+error is counted as an address error when its TAG is 0 and no beat of a
+descriptor read of the client answered an error, as a read error when a
+beat did, and as a field error when its TAG is not 0. SLVERR and DECERR are
 covered for each transfer kind by ``bus_error_cg.transfer_resp``.
 
 .. list-table::
@@ -262,6 +265,13 @@ ASSOCIATE (GATE and the association step), UPDATE, BIRTH and DRAIN. A step
 phase lasts from the start of the first step of its kind to the start of the
 next kind, so LOAD, which runs beside PREDICT, counts as PREDICT.
 
+The phases of a short frame last from a few cycles (CHECK) to a few hundred,
+so the sweeps of ``test-resets`` place each reset at a list of delays after
+the last push, some of them under AXI latencies of 120 to 160 cycles to
+stretch FETCH and DRAIN. Every reset is followed by frames that are checked
+against the model, and ``rst_ni`` by the ID read in the first cycle after
+it rises.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 40 30
@@ -271,14 +281,17 @@ next kind, so LOAD, which runs beside PREDICT, counts as PREDICT.
      - Cover points
    * - ``rst_ni`` in mid-traffic, no AXI VALID while low, an APB access in
        the first cycle after it rises
-     - ``test-host`` ``reset``; ``test-multi`` ``resets``
+     - ``test-host`` ``reset``; ``test-multi`` ``resets``;
+       ``test-resets`` ``reset_hard_sweep``
      - ``reset_cg.kind_phase`` hard_reset
-   * - Soft reset of one client in every phase, other clients undisturbed
+   * - Soft reset of one client in every phase, other clients undisturbed,
+       a push retried every 16 cycles until the reset ends
      - ``test-multi`` ``dr8_soft_reset``, ``resets``, ``iso_equal``,
-       ``iso_wide``
+       ``iso_wide``; ``test-resets`` ``reset_soft_sweep``
      - ``reset_cg.kind_phase`` soft_reset
    * - Soft reset of an idle client, repeated CTRL[1] write
-     - ``test-host`` ``reset``, ``push_refuse``
+     - ``test-host`` ``reset``, ``push_refuse``; ``test-resets``
+       ``reset_soft_sweep``
      - ``reset_cg.kind_phase`` soft_reset x idle
 
 Association cover points

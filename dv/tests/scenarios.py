@@ -503,12 +503,15 @@ def minimum_range():
 
 @scenario
 def azimuth_wrap():
-    """A target behind the sensor crosses the negative x axis."""
+    """Targets behind the sensor cross the negative x axis. A third stands
+    on it, so that its detections and its predictions fall on either side
+    of pi and the azimuth residual is wrapped both ways."""
     s = Scene("azimuth_wrap", 106)
     s.setup_client(0)
     w = World()
     w.add_target(30.0, math.pi - 0.02, speed=6, course=-math.pi / 2)
     w.add_target(40.0, -math.pi + 0.05, speed=4, course=math.pi / 2)
+    w.add_target(55.0, math.pi)
     run_world(s, 0, w, 14)
     return s
 

@@ -13,11 +13,18 @@ from scenarios_multi import Flooder, MultiScene  # noqa: E402
 
 # Cycles from the end of a push to the reset, swept over the frame phases
 SOFT_DELAYS = (0, 6, 12, 18, 24, 30, 36, 42, 48, 56, 64, 80, 100, 130, 170, 220, 280, 360,
-               460, 580, 720, 900, 1100, 1350, 1650, 2000)
+               460, 580, 720, 900, 1100) + tuple(range(1300, 3400, 150))
 HARD_DELAYS = (2, 10, 20, 30, 40, 55, 70, 90, 120, 160, 220, 300, 400, 520, 680, 880, 1100,
-               1400, 1750, 2150)
+               1400, 1750, 2150) + tuple(range(2600, 8000, 450))
 SLOW_LATENCY = (120, 160)
 BASE_LATENCY = (20, 30)
+
+# Write responses this slow stretch DRAIN to hundreds of cycles, and the
+# clutter of the reset frame gives it a BIRTH step per detection.
+LATE_LATENCY = (400, 450)
+LATE_CLUTTER = 6
+LATE_SOFT_DELAYS = tuple(range(2600, 6200, 200))
+LATE_HARD_DELAYS = tuple(range(1500, 7000, 350))
 
 
 class ResetScene(SkipTrials, MultiScene):
@@ -31,8 +38,8 @@ def small_world(c, targets=3):
     return w
 
 
-def next_frame(s, c, world):
-    return sc.run_world(s, c, world, 1, clutter=1)[0]
+def next_frame(s, c, world, clutter=1):
+    return sc.run_world(s, c, world, 1, clutter=clutter)[0]
 
 
 # SOFT RESET SWEEP
@@ -69,6 +76,21 @@ def soft_sweep(name="reset_soft_sweep", seed=361):
             s.settle()
     s.cmds.append(f"axi_latency {BASE_LATENCY[0]} {BASE_LATENCY[1]}")
 
+    for k, delay in enumerate(LATE_SOFT_DELAYS):
+        victim = k % s.cfg.clients
+        other = (victim + 1) % s.cfg.clients
+        s.comment(f"soft reset of client {victim} {delay} cycles after a slow push")
+        next_frame(s, other, worlds[other])
+        s.cmds.append(f"axi_latency {LATE_LATENCY[0]} {LATE_LATENCY[1]}")
+        next_frame(s, victim, worlds[victim], LATE_CLUTTER)
+        s.cmds.append(f"wait {delay}")
+        s.soft_reset(victim)
+        s.cmds.append(f"axi_latency {BASE_LATENCY[0]} {BASE_LATENCY[1]}")
+        next_frame(s, victim, worlds[victim])
+        s.wait_client(victim)
+        next_frame(s, victim, worlds[victim])
+        s.settle()
+
     s.comment("soft reset with a running frame and two queued")
     c = 2
     for _ in range(3):
@@ -95,13 +117,40 @@ def hard_sweep(name="reset_hard_sweep", seed=362):
         for c in range(s.cfg.clients):
             next_frame(s, c, worlds[c])
         s.settle()
+        # A frame that completes before the reset must stay unread, because
+        # the reset clears its completion.
         s.comment(f"rst {delay} cycles after the last push")
         for c in range(s.cfg.clients):
-            next_frame(s, c, worlds[c])
+            s.cmds.append(f"collect {c} 0")
+            if k % 5 != 4 or c != k % s.cfg.clients:
+                next_frame(s, c, worlds[c])
         s.cmds.append(f"wait {delay}")
         s.hard_reset(2 + k % 3)
+        for c in range(s.cfg.clients):
+            s.cmds.append(f"collect {c} 1")
         s.read(om.REG_ENABLE, 0)
         s.enable(1)
+
+    for k, delay in enumerate(LATE_HARD_DELAYS):
+        pair = (2 * (k % 2), 2 * (k % 2) + 1)
+        s.cmds.append(f"axi_latency {BASE_LATENCY[0]} {BASE_LATENCY[1]}")
+        for c in pair:
+            s.setup_client(c)
+            next_frame(s, c, worlds[c])
+        s.settle()
+        s.comment(f"rst {delay} cycles after slow pushes of clients {pair[0]} and {pair[1]}")
+        s.cmds.append(f"axi_latency {LATE_LATENCY[0]} {LATE_LATENCY[1]}")
+        for c in range(s.cfg.clients):
+            s.cmds.append(f"collect {c} 0")
+        for c in pair:
+            next_frame(s, c, worlds[c], LATE_CLUTTER)
+        s.cmds.append(f"wait {delay}")
+        s.hard_reset(3)
+        for c in range(s.cfg.clients):
+            s.cmds.append(f"collect {c} 1")
+        s.read(om.REG_ENABLE, 0)
+        s.enable(1)
+
     s.cmds.append(f"axi_latency {BASE_LATENCY[0]} {BASE_LATENCY[1]}")
     for c in range(s.cfg.clients):
         s.read(client_reg(c, om.REG_FRAMES), 0)
