@@ -11,7 +11,7 @@ TOP_full  := ovf_top
 TOP_min   := ovf_build_min
 TOP_mixed := ovf_build_mixed
 
-.PHONY: all lint lint-ucode elab test formal synth clean
+.PHONY: all lint lint-ucode elab test coverage formal mutants synth clean
 all: lint elab test
 
 # LINT
@@ -54,18 +54,16 @@ include dv/perf/perf.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 
-UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack
-TOP_TESTS  := test-host test-e2e test-multi test-review test-ends test-buffers test-fairshare \
-	test-resets
+UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack test-gate-match
+TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf test-ends \
+	test-buffers test-fairshare test-resets
 
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.
 test:
-	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b)))
+	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b))) perf-tb
 	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
-
-formal: formal-sched
 
 clean:
 	rm -rf $(BUILD)

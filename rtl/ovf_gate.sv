@@ -82,11 +82,15 @@ module ovf_gate
   logic [ListWordWidth:0] issued_q;      // list words requested
   logic [ListWordWidth:0] taken_q;       // list words taken
   logic [ListWordWidth:0] words_q;       // list words to move
-  ovf_key_t               match_q;
+  f32_t                   match_distance_q;
   ovf_det_t               det_q;
   logic [$clog2(ResidualLatency+1)-1:0] timer_q;
   ovf_gate_rsp_t          rsp_q;
   logic                   done_q;
+  logic                   write_cursor_q;   // row writes of a continued list
+  logic                   write_state_q;
+  logic                   store_busy_q;     // list words still to write
+  logic [SlotWidth-1:0]   store_slot_q;
   ovf_det_t               birth_det_q;
   logic                   takes_part;
   logic [ClientBits-1:0]  client;
@@ -124,6 +128,8 @@ module ovf_gate
   logic [ListCountWidth-1:0] cand_count;
   logic                   cand_trunc;
   ovf_list_word_t         list_rdata_q;
+  logic [ListPosWidth-1:0] pos_rdata;
+  logic [ListPosWidth-1:0] pos_rdata_q;
 
   ovf_gate_cand u_cand (
     .clk_i               (clk_i),
@@ -143,8 +149,17 @@ module ovf_gate
     .truncated_o         (cand_trunc)
   );
 
+  logic [ListWordWidth:0] count_words;
+
+  assign count_words = (ListWordWidth + 1)'((cand_count + ListCountWidth'(WordEntries - 1))
+                                            >> WordPosWidth);
+
   // SCAN
+  // The scan starts as the step operands land. Bound and gamma are used
+  // only with the distances, well after the start.
   logic                 scan_start;
+  logic                 scan_from_read;
+  logic                 load_end;
   logic                 scan_done;
   logic                 scan_more;
   logic [DetWidth-1:0]  scan_cursor;
@@ -156,7 +171,7 @@ module ovf_gate
   logic [NumLanes-1:0]  scan_batch_mask;
   logic                 scan_batch_last;
 
-  assign scan_start = state_q == GateStart;
+  assign scan_start = scan_from_read || load_end || state_q == GateBoundTake;
 
   ovf_gate_scan u_scan (
     .clk_i           (clk_i),
@@ -191,16 +206,26 @@ module ovf_gate
   );
 
   // DETECTION READS
-  logic fsm_det_rd;
+  // BIRTH reads its detection in the start cycle and UPDATE as its held
+  // entry arrives, so the second read cycle of the buffers costs no step time.
+  logic                  birth_det_rd;
+  logic                  update_det_rd;
+  logic                  fsm_det_rd;
+  ovf_key_t              held_key;
+  logic [ClientBits-1:0] read_client;
 
-  assign fsm_det_rd    = state_q == GateDetRead;
+  assign held_key      = list_rdata_q[pos_rdata_q[WordPosWidth-1:0]].key;
+  assign birth_det_rd  = state_q == GateIdle && step_start_i && step_i.kind == StepBirth;
+  assign update_det_rd = state_q == GateEntryTake;
+  assign fsm_det_rd    = birth_det_rd || update_det_rd;
+  assign read_client   = birth_det_rd ? step_i.client[ClientBits-1:0] : client;
   assign det_rd_addr_o = scan_rd_en ? scan_rd_addr
-                       : (step_q.kind == StepBirth) ? step_q.det
-                       : match_q.addr;
+                       : birth_det_rd ? step_i.det
+                       : held_key.addr;
 
   always_comb begin
     det_rd_en_o = '0;
-    det_rd_en_o[client] = scan_rd_en || fsm_det_rd;
+    det_rd_en_o[read_client] = scan_rd_en || fsm_det_rd;
   end
 
   // MATCHING
@@ -219,7 +244,14 @@ module ovf_gate
   logic                     list_ready;
   logic                     slot_reset;
 
-  assign match_start = state_q == GateIdle && step_start_i && step_i.kind == StepAssoc;
+  // An ASSOC step waits for the list store to finish the last GATE list
+  logic                  match_wait_q;
+  logic [ClientBits-1:0] match_client;
+
+  assign match_start  = !store_busy_q
+                     && ((state_q == GateIdle && step_start_i && step_i.kind == StepAssoc)
+                      || (state_q == GateMatch && match_wait_q));
+  assign match_client = match_wait_q ? client : step_i.client[ClientBits-1:0];
   assign list_ready  = state_q == GateDone && step_q.kind == StepGate && !more_q;
   assign slot_reset  = (step_done_i && step_i.kind == StepPredict)
                     || (step_start_i && step_i.kind == StepBirth);
@@ -234,9 +266,9 @@ module ovf_gate
     .det_stored_i       (det_stored_i),
     .slot_valid_i       (slot_valid_i),
     .start_i            (match_start),
-    .client_i           (step_i.client),
-    .first_i            (partition_i[step_i.client[ClientBits-1:0]].first),
-    .last_i             (partition_i[step_i.client[ClientBits-1:0]].last),
+    .client_i           (ClientWidth'(match_client)),
+    .first_i            (partition_i[match_client].first),
+    .last_i             (partition_i[match_client].last),
     .done_o             (match_done),
     .more_o             (match_more),
     .rescan_o           (match_rescan),
@@ -264,9 +296,6 @@ module ovf_gate
   );
 
   // LIST STORE AND HELD POSITIONS
-  logic [ListPosWidth-1:0] pos_rdata;
-  logic [ListPosWidth-1:0] pos_rdata_q;
-
   // One word of four entries per request. Read data is registered before
   // any use, because the macro output arrives late in the cycle.
   logic                    list_req;
@@ -280,10 +309,12 @@ module ovf_gate
 
   assign list_fsm_rd = (state_q == GateLoad && issued_q < words_q)
                     || state_q == GateBound || state_q == GateEntryRead;
-  assign list_fsm_wr = state_q == GateStore && issued_q < words_q;
+  assign list_fsm_wr = store_busy_q && issued_q < count_words;
   assign list_req    = match_list_req || list_fsm_rd || list_fsm_wr;
   assign list_we     = list_fsm_wr;
-  assign list_slot   = match_list_req ? match_list_slot : step_q.slot;
+  assign list_slot   = match_list_req ? match_list_slot
+                     : store_busy_q   ? store_slot_q
+                     : step_q.slot;
   assign list_word   = match_list_req ? match_list_word
                      : (state_q == GateEntryRead) ? ListWordWidth'(pos_rdata_q >> WordPosWidth)
                      : (state_q == GateBound) ? ListWordWidth'(ListWords - 1)
@@ -343,6 +374,8 @@ module ovf_gate
   // TRACK PORT
   ovf_gate_port u_port (
     .state_i        (state_q),
+    .write_cursor_i (write_cursor_q),
+    .write_state_i  (write_state_q),
     .client_i       (step_q.client),
     .slot_i         (step_q.slot),
     .reads_issued_i (reads_issued_q),
@@ -357,20 +390,17 @@ module ovf_gate
   );
 
   // STEP SEQUENCE
-  logic [ListWordWidth:0] count_words;
   logic [ListWordWidth:0] saved_words;
 
-  assign count_words = (ListWordWidth + 1)'((cand_count + ListCountWidth'(WordEntries - 1))
-                                            >> WordPosWidth);
   assign saved_words = (ListWordWidth + 1)'((saved_count_q + ListCountWidth'(WordEntries - 1))
                                             >> WordPosWidth);
 
-  assign cand_clear   = state_q == GateRead && reads_back_q == reads_total
-                     && step_q.kind == StepGate;
+  assign cand_clear     = state_q == GateRead && reads_back_q == reads_total && !store_busy_q
+                       && step_q.kind == StepGate;
+  assign scan_from_read = cand_clear && step_q.first && !step_q.rescan;
   // A list word is taken two cycles after its request
   logic load_wait_q;
   logic load_take_q;
-  logic load_end;
 
   assign load_end     = state_q == GateLoad && taken_q == words_q && !load_wait_q && !load_take_q;
   assign cand_load    = state_q == GateLoad && load_take_q;
@@ -396,12 +426,17 @@ module ovf_gate
       words_q        <= '0;
       load_wait_q    <= 1'b0;
       load_take_q    <= 1'b0;
-      match_q        <= '0;
+      match_distance_q <= '0;
       det_q          <= '0;
       timer_q        <= '0;
       rsp_q          <= '0;
       done_q         <= 1'b0;
       birth_det_q    <= '0;
+      write_cursor_q <= 1'b0;
+      write_state_q  <= 1'b0;
+      store_busy_q   <= 1'b0;
+      store_slot_q   <= '0;
+      match_wait_q   <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -436,9 +471,13 @@ module ovf_gate
             reads_back_q   <= '0;
             rsp_q          <= '0;
             more_q         <= 1'b0;
+            timer_q        <= $bits(timer_q)'(DetReadLatency - 1);
             case (step_i.kind)
-              StepBirth: state_q <= GateDetRead;
-              StepAssoc: state_q <= GateMatch;
+              StepBirth: state_q <= GateDetWait;
+              StepAssoc: begin
+                match_wait_q <= store_busy_q;
+                state_q      <= GateMatch;
+              end
               default:   state_q <= GateRead;
             endcase
           end
@@ -448,7 +487,7 @@ module ovf_gate
           if (trk_valid_o && trk_ready_i) begin
             reads_issued_q <= reads_issued_q + 1'b1;
           end
-          if (reads_back_q == reads_total) begin
+          if (reads_back_q == reads_total && !store_busy_q) begin
             issued_q    <= '0;
             taken_q     <= '0;
             load_wait_q <= 1'b0;
@@ -460,7 +499,7 @@ module ovf_gate
               state_q   <= GateBound;
             end else if (step_q.first) begin
               bounded_q <= 1'b0;
-              state_q   <= GateStart;
+              state_q   <= GateScan;
             end else begin
               words_q <= saved_words;
               state_q <= GateLoad;
@@ -479,7 +518,7 @@ module ovf_gate
             taken_q <= taken_q + 1'b1;
           end
           if (load_end) begin
-            state_q <= GateStart;
+            state_q <= GateScan;
           end
         end
 
@@ -494,40 +533,27 @@ module ovf_gate
 
         GateBoundTake: begin
           bound_q <= list_rdata_q[WordEntries-1].key;
-          state_q <= GateStart;
-        end
-
-        GateStart: begin
           state_q <= GateScan;
         end
 
+        // The list words are written behind the step end, so only the
+        // row writes of a continued list remain in the step.
         GateScan: begin
           if (scan_done) begin
-            more_q   <= scan_more;
-            cursor_q <= scan_cursor;
-            issued_q <= '0;
-            words_q  <= count_words;
-            state_q  <= GateStore;
+            more_q         <= scan_more;
+            cursor_q       <= scan_cursor;
+            write_cursor_q <= scan_more;
+            write_state_q  <= scan_more;
+            rsp_q.more     <= scan_more;
+            issued_q       <= '0;
+            store_busy_q   <= 1'b1;
+            store_slot_q   <= step_q.slot;
+            state_q        <= scan_more ? GateStore : GateDone;
           end
         end
 
         GateStore: begin
-          if (issued_q < words_q) begin
-            issued_q <= issued_q + 1'b1;
-          end else begin
-            rsp_q.more <= more_q;
-            state_q    <= more_q ? GateWriteCursor : GateDone;
-          end
-        end
-
-        GateWriteCursor: begin
-          if (trk_ready_i) begin
-            state_q <= GateWriteState;
-          end
-        end
-
-        GateWriteState: begin
-          if (trk_ready_i) begin
+          if (!write_cursor_q && (!write_state_q || trk_ready_i)) begin
             state_q <= GateDone;
           end
         end
@@ -541,17 +567,16 @@ module ovf_gate
         end
 
         GateEntryTake: begin
-          match_q <= list_rdata_q[pos_rdata_q[WordPosWidth-1:0]].key;
-          state_q <= GateDetRead;
-        end
-
-        GateDetRead: begin
+          match_distance_q <= held_key.distance;
+          timer_q <= $bits(timer_q)'(DetReadLatency - 1);
           state_q <= GateDetWait;
         end
 
         GateDetWait: begin
           det_q <= det_rd_data_i[client];
-          if (step_q.kind == StepBirth) begin
+          if (timer_q != '0) begin
+            timer_q <= timer_q - 1'b1;
+          end else if (step_q.kind == StepBirth) begin
             birth_det_q     <= det_rd_data_i[client];
             rsp_q.det_index <= 32'(det_rd_data_i[client].index);
             state_q         <= GateDone;
@@ -576,12 +601,15 @@ module ovf_gate
         GateBatch: begin
           if (batch_ack_i) begin
             rsp_q.det_index <= 32'(det_q.index);
-            rsp_q.distance  <= match_q.distance;
+            rsp_q.distance  <= match_distance_q;
             state_q         <= GateDone;
           end
         end
 
         GateMatch: begin
+          if (match_start) begin
+            match_wait_q <= 1'b0;
+          end
           if (match_done) begin
             rsp_q.more      <= match_more;
             rsp_q.rescan    <= match_rescan;
@@ -593,14 +621,31 @@ module ovf_gate
         end
 
         default: begin
-          done_q  <= 1'b1;
           state_q <= GateIdle;
         end
       endcase
+
+      // List store writer
+      if (store_busy_q) begin
+        if (issued_q < count_words) begin
+          issued_q <= issued_q + 1'b1;
+        end
+        if (issued_q + 1'b1 >= count_words) begin
+          store_busy_q <= 1'b0;
+        end
+      end
+
+      if (trk_valid_o && trk_ready_i && state_q == GateStore) begin
+        if (write_cursor_q) begin
+          write_cursor_q <= 1'b0;
+        end else begin
+          write_state_q <= 1'b0;
+        end
+      end
     end
   end
 
-  assign gate_done_o = done_q;
+  assign gate_done_o = done_q || state_q == GateDone;
   assign gate_rsp_o  = rsp_q;
   assign birth_det_o = birth_det_q;
 
@@ -659,9 +704,10 @@ module ovf_gate
   a_rescan_full: assert property (state_q == GateBoundTake |-> list_rdata_q[WordEntries-1].last
                                   && list_rdata_q[WordEntries-1].truncated);
   a_match_held: assert property (state_q == GateEntryTake |-> slot_matched_o[step_q.slot[SlotBits-1:0]]);
-  a_match_stored: assert property (state_q == GateDetRead && step_q.kind == StepUpdate
-                                   |-> 32'(match_q.addr) < 32'(det_stored_i[client]));
-  a_store_count: assert property (state_q == GateStore |-> words_q == count_words);
+  a_match_stored: assert property (update_det_rd |-> 32'(held_key.addr) < 32'(det_stored_i[client]));
+  a_writes_in_store: assert property (write_cursor_q || write_state_q |-> state_q == GateStore);
+  a_store_count: assert property (store_busy_q |=> $stable(cand_count));
+  a_store_alone: assert property (store_busy_q |-> !list_fsm_rd && !match_list_req);
 `endif
 
 endmodule

@@ -96,24 +96,28 @@ module tb_gate #(
   // The store is cleared with its client, as at the top level
   for (genvar c = 0; c < Clients; c++) begin : g_store
     ovf_det_store #(
-      .Cfg (Cfg)
+      .Cfg         (Cfg),
+      .ReadLatency (ovf_gate_pkg::DetReadLatency)
     ) u_det_store (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .clear_i           (client_clear[c]),
-      .r_min_i           (frame_ctx[c].params.r_min),
-      .r_max_i           (frame_ctx[c].params.r_max),
-      .load_start_i      (load_start[c]),
-      .load_beat_valid_i (load_beat_valid[c]),
-      .load_beat_i       (load_beat[c]),
-      .load_error_i      (1'b0),
-      .load_done_o       (load_done[c]),
-      .stored_o          (det_stored[c]),
-      .rejected_o        (det_rejected[c]),
-      .fences_o          (fences[c]),
-      .rd_en_i           (det_rd_en[c]),
-      .rd_addr_i         (det_rd_addr),
-      .rd_data_o         (det_rd_data[c])
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .clear_i            (ovf_buffer_mask_t'(client_clear[c])),
+      .r_min_i            (frame_ctx[c].params.r_min),
+      .r_max_i            (frame_ctx[c].params.r_max),
+      .load_start_i       (load_start[c]),
+      .load_buffer_i      ('0),
+      .load_beat_valid_i  (load_beat_valid[c]),
+      .load_beat_buffer_i ('0),
+      .load_beat_i        (load_beat[c]),
+      .load_error_i       (1'b0),
+      .load_done_o        (load_done[c]),
+      .run_buffer_i       ('0),
+      .stored_o           (det_stored[c]),
+      .rejected_o         (det_rejected[c]),
+      .fences_o           (fences[c]),
+      .rd_en_i            (det_rd_en[c]),
+      .rd_addr_i          (det_rd_addr),
+      .rd_data_o          (det_rd_data[c])
     );
   end
 
@@ -262,8 +266,14 @@ module tb_gate #(
   endtask
 
   // RESIDUAL PIPELINE AND ENGINE MODEL
-  f32_t [2:0] latch [NumLanes];
+  // Two latch sets as in the engine: a residual for lane 0 (or all lanes)
+  // opens the next set, and the ack of batch k takes set k mod 2.
+  f32_t [2:0] latch [2][NumLanes];
+  bit         set_busy [2];
+  int         open_set;
+  int         ack_set;
   int         res_due[$];
+  int         res_set[$];
   ovf_residual_req_t res_queue[$];
   int         dist_due[$];
   f32_t [NumLanes-1:0] dist_queue[$];
@@ -276,9 +286,22 @@ module tb_gate #(
     batch_ack  <= 1'b0;
     dist_valid <= 1'b0;
 
+    if (step_start && step.kind inside {StepGate, StepUpdate}) begin
+      open_set = 1;
+      ack_set  = 0;
+      set_busy = '{default: 1'b0};
+    end
+
     if (res_req_valid) begin
+      if (res_req.all_lanes || res_req.lane == '0) begin
+        open_set = 1 - open_set;
+        check(!set_busy[open_set], $sformatf("residual opens latch set %0d before its batch was taken",
+                                             open_set));
+        set_busy[open_set] = 1'b1;
+      end
       res_queue.push_back(res_req);
       res_due.push_back(cycle + ResidualLatency);
+      res_set.push_back(open_set);
       residuals_seen++;
       if (res_req.all_lanes) begin
         update_residuals++;
@@ -287,9 +310,10 @@ module tb_gate #(
     end
     if (res_due.size() != 0 && res_due[0] <= cycle) begin
       automatic ovf_residual_req_t r = res_queue.pop_front();
+      automatic int set = res_set.pop_front();
       void'(res_due.pop_front());
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (r.all_lanes || LaneWidth'(lane) == r.lane) latch[lane] = r.z;
+        if (r.all_lanes || LaneWidth'(lane) == r.lane) latch[set][lane] = r.z;
       end
     end
 
@@ -298,10 +322,16 @@ module tb_gate #(
       automatic f32_t [NumLanes-1:0] d;
       batch_ack <= 1'b1;
       batches_seen++;
+      check(set_busy[ack_set], "batch presented without its residuals");
+      foreach (res_set[i]) begin
+        check(res_set[i] != ack_set, "batch presented before its residuals landed");
+      end
+      set_busy[ack_set] = 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        automatic int tag = int'(real_of(latch[lane][2]));
+        automatic int tag = int'(real_of(latch[ack_set][lane][2]));
         d[lane] = f32(distance_of(int'(step.slot), tag));
       end
+      ack_set = 1 - ack_set;
       if (step.kind == StepGate) begin
         dist_queue.push_back(d);
         dist_due.push_back(cycle + EngineLatency + $urandom_range(4));
