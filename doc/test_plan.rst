@@ -76,6 +76,21 @@ The cover points still missed are:
 The run predates the new association unit, so its cover points are not in
 these figures.
 
+Since that run we added ``test-resets`` and fixed the azimuth points and
+their scene. Both were wrong. The points read binary32 words through
+``$bitstoshortreal``, which Verilator takes as a binary64 pattern, so the
+step was always near zero. In the scene, each track's prediction crossed pi
+in the same frame as its detections, so no residual was ever wrapped. A
+third target now stands on the negative x axis. The descriptor read error
+was also counted only when the error came on the first beat, although the
+scenes place it on the second.
+
+On the default testbench alone, ``test-resets``, ``test-e2e`` and
+``test-assoc`` hit every bin of ``reset_cg.kind_phase``, every bin of
+``error_cg.client_error`` except the excluded part_fault, both azimuth
+points and the five association points. The full ``make coverage`` has not
+been run again since.
+
 Features
 --------
 

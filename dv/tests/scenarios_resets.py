@@ -13,9 +13,10 @@ from scenarios_multi import Flooder, MultiScene  # noqa: E402
 
 # Cycles from the end of a push to the reset, swept over the frame phases
 SOFT_DELAYS = (0, 6, 12, 18, 24, 30, 36, 42, 48, 56, 64, 80, 100, 130, 170, 220, 280, 360,
-               460, 580, 720, 900, 1100) + tuple(range(1300, 3400, 150))
+               460, 580, 720, 900) + tuple(range(1000, 3400, 40))
 HARD_DELAYS = (2, 10, 20, 30, 40, 55, 70, 90, 120, 160, 220, 300, 400, 520, 680, 880, 1100,
                1400, 1750, 2150) + tuple(range(2600, 8000, 450))
+SLOW_DELAYS = (56, 80, 130, 220, 360, 580, 900) + tuple(range(1300, 3400, 300))
 SLOW_LATENCY = (120, 160)
 BASE_LATENCY = (20, 30)
 
@@ -60,7 +61,7 @@ def soft_sweep(name="reset_soft_sweep", seed=361):
         next_frame(s, c, worlds[c])
     s.settle()
 
-    for latency, delays in ((BASE_LATENCY, SOFT_DELAYS), (SLOW_LATENCY, SOFT_DELAYS[9::2])):
+    for latency, delays in ((BASE_LATENCY, SOFT_DELAYS), (SLOW_LATENCY, SLOW_DELAYS)):
         s.cmds.append(f"axi_latency {latency[0]} {latency[1]}")
         for k, delay in enumerate(delays):
             victim = k % s.cfg.clients
