@@ -47,6 +47,7 @@ include dv/tb/tb.mk
 include dv/tests/e2e.mk
 include dv/tests/ends.mk
 include dv/tests/buffers.mk
+include dv/tests/resets.mk
 include formal/formal.mk
 include syn/syn.mk
 include dv/perf/perf.mk
@@ -55,7 +56,7 @@ include dv/coverage/coverage.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack test-gate-match
 TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf test-ends \
-	test-buffers test-fairshare
+	test-buffers test-fairshare test-resets
 
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.
