@@ -23,9 +23,10 @@ candidate lists with two detection buffers per client added the DA rows.
        rule of "each detection keeps its nearest track" leaves d2 marked as
        A's, so B misses and d2 is neither matched nor born.
      - high
-     - Greedy matching in increasing (d^2, slot, detection index), computed
-       in rounds of GATE and PICK; every unmatched detection is a birth
-       candidate.
+     - Greedy matching in increasing (d^2, slot, detection index), now
+       computed by deferred acceptance over candidate lists (first by rounds
+       of GATE and PICK, replaced after R2-1). Every unmatched detection is a
+       birth candidate.
      - ``test-e2e`` scenario ``dr1_greedy`` and the gate unit test; the
        ``clutter`` and ``dr5_order_and_wall`` scenes compared pair by pair
        with the model.
@@ -131,22 +132,23 @@ candidate lists with two detection buffers per client added the DA rows.
        pair matches per round, and each loser rescans its window, so a legal
        frame takes about 251,000 cycles (558,000 with groups of 32).
      - high
-     - Partly fixed. Each track keeps its five nearest passing candidates in
-       its scratch, so a later round proposes from that list with no engine
-       work, and only a track whose list ran out rescans. Lower bounds per
-       block of 32 detections keep the result exactly greedy. The groups of
-       8 now take 216,142 cycles instead of 322,876, still above the target.
-     - ``test-review`` scene ``contend_32x8`` and ``review-long`` scene
-       ``contend_8x32``, both expected failures in the known issues.
+     - Fixed. The rounds are replaced by deferred acceptance over sorted
+       candidate lists of up to 32 pairs per track, built by one GATE pass,
+       so a track scans its window once and every proposal moves one list
+       pointer. The groups of 8 take about 169,000 cycles and the groups of
+       32 about 175,000.
+     - ``test-perf`` scenes ``contend_32x8`` and ``contend_8x32``.
    * - R2-2
      - With one detection buffer per client, a client with few tracks cannot
        load its next list until its BIRTH pass ends, so it idles for about
        3,000 cycles per frame and gets 35% of the engine at weight 4 of 8.
      - medium
-     - Not fixed. A second buffer and fence table per client would let the
-       next list load during the current passes.
-     - ``review-long`` scene ``fair_small_partition``, an expected failure
-       in the known issues.
+     - Fixed. Each client has two detection buffers with their own fence
+       tables, and the next frame's list loads into the buffer that the
+       running frame does not use (DA-1, DA-4).
+     - ``test-fairshare`` scenes ``fair_small_partition`` (an expected
+       failure in its first window only, see the known issues) and
+       ``fair_small_partition_backlogged``.
    * - R2-3
      - Parameters copied at CHECK depend on how long other clients delay the
        descriptor read, so one software sequence can give different tracks.

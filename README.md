@@ -20,7 +20,7 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
          |                                                  |        |       |
    +-----v----------+   +-----------------+   +-------------v--+  +--v-------v----+
    | ovf_part_guard |<->| ovf_axi_mgr     |<->| ovf_sched      |  | ovf_det_store |
-   | partitions and |   | ovf_axi_rd/_wr  |   | deficit round  |  | (per client)  |
+   | partitions and |   | ovf_axi_rd/_wr  |   | deficit round  |  | two buffers   |
    | access checks  |   +--------^--------+   | robin          |  +-------+-------+
    +-----^----------+            |            +-------+--------+          |
          |              +--------+-------+            |                   |
@@ -44,7 +44,11 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 - Six-state constant-acceleration tracks in the sensor frame with ego-motion
   compensation, range, azimuth and radial-velocity measurements.
 - Mahalanobis gating with coarse range windows over a sorted detection list,
-  greedy one-to-one association in order of (distance, slot, detection).
+  sorted candidate lists of up to 32 pairs per track, and one-to-one
+  association by deferred acceptance, equal to the greedy matching in order of
+  (distance, slot, detection).
+- Two detection buffers per client, so that the next frame's list loads
+  while the current frame runs.
 - Joseph-form covariance update, M-of-N confirmation, deletion after misses,
   not-positive-definite and minimum-range handling.
 - Deficit round-robin scheduling in engine cycles with per-frame budgets.
@@ -61,7 +65,7 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 | `rtl/ucode/` | microcode source; `scripts/ucode_asm.py` generates `rtl/ovf_ucode_rom.sv` |
 | `dv/` | unit testbenches, top-level testbench, reference model, scenarios, mutant table |
 | `doc/` | interface specification, unit notes, design review, known issues |
-| `formal/` | SymbiYosys proofs of the partition guard and the scheduler |
+| `formal/` | SymbiYosys proofs of the partition guard, the scheduler bound, the client queues, the read steering and the association |
 | `syn/` | OpenROAD flow configuration and constraints for IHP SG13G2 |
 | `sw/ovf_regs.h` | register map and memory formats for software |
 
@@ -78,11 +82,10 @@ and the `softfloatpy` package.
 | `make lint` | Verilator `-Wall` and slang on each shipped build, and the microcode ROM freshness check |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation and the read burst steering, and a bounded proof of the association's one-to-one invariant, with the proofs expected to fail listed in `formal/known_failures.txt` |
-| `make test` | unit testbenches and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review` |
-| `make steps` | engine cycles per step kind at the top level against the plan's step budgets |
-| `make perf`, `make fairshare` | frame-time and fair-share targets (outside CI) |
+| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time), `test-ends`, `test-buffers`, `test-fairshare` and `test-resets`, with the expected failures listed in `dv/tests/known_failures.txt` |
+| `make coverage` | runs `make test`, then merges the line, branch and cover-point data of its runs and checks them against the test plan (`doc/test_plan.rst`) |
 | `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time |
-| `make coverage` | line and branch coverage of every suite (outside CI, see the known issues) |
+| `make steps` | engine cycles per step kind at the top level against the plan's step budgets (outside CI) |
 | `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
 
 ## Results
