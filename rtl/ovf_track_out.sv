@@ -40,8 +40,10 @@ module ovf_track_out
 );
 
   localparam int unsigned Clients      = Cfg.Clients;
-  localparam int unsigned Slots        = 2;      // records buffered per client
-  localparam int unsigned SlotBits     = 1;
+  // Four places, so that a record in flight and one reserved by a draining
+  // finish still leave room for the next UPDATE within a scheduler turn gap.
+  localparam int unsigned Slots        = 4;      // records buffered per client
+  localparam int unsigned SlotBits     = 2;
   localparam int unsigned RowBits      = $clog2(OutputRows);
   localparam int unsigned BufferRows   = Clients * Slots * OutputRows;
   localparam int unsigned BufferBits   = $clog2(BufferRows);
