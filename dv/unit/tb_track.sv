@@ -67,6 +67,7 @@ module tb_track #(
   logic [Clients-1:0]       free_valid;
   logic [SlotWidth-1:0]     free_slot [Clients];
   logic [Clients-1:0]       out_start;
+  localparam int unsigned OutSlots = 4;  // records the output buffer holds per client
   logic [Clients-1:0]       out_room;
   logic [Clients-1:0]       out_idle;
   logic [Clients-1:0]       out_error;
@@ -640,22 +641,24 @@ module tb_track #(
     repeat (2) @(posedge clk);
     check(free_valid[1] && free_slot[1] == SlotWidth'(48), "free slot in the new range");
 
-    // CLIENT CLEAR WITH A RECORD ON THE BUS AND ONE QUEUED
+    // CLIENT CLEAR WITH A RECORD ON THE BUS AND THE REST QUEUED
     pulse_out_start(1, 64'ha_0000, 32);
     hold_data[1] = 1'b1;
-    write_rows(1, 48, 1);
-    finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 8, rsp);
-    write_rows(1, 49, 1);
-    finish(1, 49, 1'b1, 1'b0, 1'b0, 1'b0, 9, rsp);
+    for (int b = 0; b < OutSlots; b++) begin
+      write_rows(1, 48 + b, 1);
+      finish(1, 48 + b, 1'b1, 1'b0, 1'b0, 1'b0, 8 + b, rsp);
+    end
     while (!burst_open[1]) @(posedge clk);
     repeat (5) @(posedge clk);
-    check(!out_room[1] && !out_idle[1], "two records buffered");
+    check(!out_room[1] && !out_idle[1], "every record place filled");
     pulse_client_clear(1);
     hold_data[1] = 1'b0;
     while (!out_idle[1]) @(posedge clk);
     check(out_room[1] && slot_valid[63:32] == '0, "client 1 after its clear");
     check_record(64'ha_0000, 0, 3, status_of(1, 0, 1, TrackTentative), 32'd8, 32'd0, 48, 1);
-    check(!memory.exists(64'ha_0080), "queued record written after the clear");
+    for (int b = 1; b < OutSlots; b++) begin
+      check(!memory.exists(64'ha_0000 + 64'(b) * 128), "queued record written after the clear");
+    end
     check(slot_valid[31:0] == valid_low, "valid bits of client 0 kept over the clear");
 
     // Both buffer entries work after the clear, IDs restart
