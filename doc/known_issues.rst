@@ -8,13 +8,12 @@ Missed targets
 --------------
 
 * A weight-4 client with a 6-slot partition and 1,024-detection lists falls
-  6.25 points under its share in the first 20,000-cycle window, against a
+  5.52 points under its share in the first 20,000-cycle window, against a
   limit of 5 (``make test-fairshare``, scene ``fair_small_partition``, an
   expected failure). That window holds the client's first LOAD, which no
-  earlier frame can hide, because its first frame has no track. Every later
-  window stays within 2.5 points, and the same frames with that client
-  started ahead of the others give +2.27 points
-  (``fair_small_partition_backlogged``).
+  earlier frame can hide, because its first frame has no track. The same
+  frames with that client started ahead of the others stay within 2.25
+  points (``fair_small_partition_backlogged``).
 * ASSOC steps take 3.27 cycles a proposal on average in the scenes of
   ``make steps``, against a budget of 3. Those steps make about six
   proposals each, and the start and end of a step cost about 8 cycles. Steps
@@ -31,12 +30,14 @@ Missed targets
 Not yet done
 ------------
 
-* The full-size synthesis of the current RTL has not completed in this
-  release, so the README quotes no cell count, area or slack for it. The
-  last completed run predates the registered track memory and the
-  deferred-acceptance gate unit (764,682 cells, 19.9 mm², worst setup slack
-  -0.578 ns before placement, 514 failing endpoints, all from a track memory
-  macro into the track manager).
+* The figures of ``make synth`` in the README come from the RTL before the
+  last gate unit changes (two-cycle detection buffer reads, batches filled
+  ahead, list writes behind the step end) and before the output buffer grew
+  to four records per client. The full-size synthesis of the final RTL has
+  not been repeated. The run showed 586,660 cells, about four times the
+  150,000 that the plan expected, mostly in the matrix engine (193,548) and
+  in the frame control of four clients with two frame contexts each
+  (135,125).
 * The frame in which every track hits after the largest number of proposals
   (7,696) has not been built. With range windows, one sliding chain forces
   the tracks' own distances close to the gate threshold. The frame-time tests
