@@ -16,12 +16,14 @@ Missed targets
   points (``fair_small_partition_backlogged``).
 * ASSOC steps take 3.27 cycles a proposal on average in the scenes of
   ``make steps``, against a budget of 3. Those steps make about six
-  proposals each, and the start and end of a step cost about 8 cycles. Steps
-  of 64 proposals take 2.13 cycles a proposal (``contend_32x8``).
+  proposals each, and the start and end of a step cost about 8 cycles. A
+  step log of ``contend_32x8``, taken before the last gate unit changes,
+  gave 2.13 cycles a proposal for steps of 64 proposals.
 * A GATE step whose window starts just past a fence reads up to 31
   detections below the window before its first residual, so a step of 32
-  candidates that all pass takes about 123 cycles (``contend_32x8``), against
-  86 in ``make steps``. Finer fences or two buffer reads a cycle would cut it.
+  candidates that all pass took about 123 cycles in a step log of
+  ``contend_32x8``, against 86 in ``make steps``. Finer fences or two buffer
+  reads a cycle would cut it.
 * BIRTH is charged 46 cycles a birth (``make steps``), but a birth's record
   copy drains for about 17 cycles after its step, and the next step waits for
   it so that the charge does not depend on scheduling. Births therefore start

@@ -43,53 +43,31 @@ label.
 Last run
 --------
 
-``make -j2 test`` followed by ``make coverage-report`` was run on this
-branch with two jobs on a shared machine. Every suite of ``make test``
-passed from random initial state (15 unit runs and 47 top-level runs, with
-the known failure ``contend_32x8``). ``make test`` took 30 minutes, about 20
-of them for the three top-level testbench builds, and the report took
-4 seconds.
+``.ci/run`` was run on a clean clone on an 8-core machine. Every suite of
+``make test`` passed from random initial state, with the one listed failure
+``fair_small_partition``, and the whole run of lint, elaboration, tests,
+coverage, proofs and mutants took 19 minutes 48 seconds. The coverage report
+took 4 seconds.
 
-========================== ========== =======
-Measure                    Result     Target
-========================== ========== =======
-RTL lines                  98.2%      90%
-RTL branches               96.5%      90%
-cover points hit           88 of 123  all
-========================== ========== =======
+========================== ============ =======
+Measure                    Result       Target
+========================== ============ =======
+RTL lines                  98.3%        90%
+RTL branches               96.8%        90%
+cover points hit           128 of 133   all
+========================== ============ =======
 
-The cover points still missed are:
+The five cover points not hit are the PART_FAULT bins, which are excluded
+(see below).
 
-* ``reset_cg.kind_phase``: ``rst_ni`` in SETUP, PREDICT, ASSOCIATE, UPDATE,
-  BIRTH, DRAIN and CHECK, and a soft reset in CHECK, ASSOCIATE, UPDATE,
-  BIRTH, DRAIN and on an idle client;
-* ``error_cg.client_error``: client 0 with a descriptor address error, a
-  descriptor read error, a parameter error, a detection read error, an
-  output write error, a not positive definite track and a track below
-  minimum range; client 1 with a not positive definite track; client 2 with
-  a descriptor read error; client 3 with BUDGET, a descriptor read error, a
-  detection read error, a parameter error, an output write error and a not
-  positive definite track;
-* ``c_azimuth_across_plus_pi`` and ``c_azimuth_across_minus_pi``, although
-  ``azimuth_wrap`` passes, so the point or the scene needs a second look.
-
-The run predates the new association unit, so its cover points are not in
-these figures.
-
-Since that run we added ``test-resets`` and fixed the azimuth points and
-their scene. Both were wrong. The points read binary32 words through
-``$bitstoshortreal``, which Verilator takes as a binary64 pattern, so the
-step was always near zero. In the scene, each track's prediction crossed pi
-in the same frame as its detections, so no residual was ever wrapped. A
-third target now stands on the negative x axis. The descriptor read error
-was also counted only when the error came on the first beat, although the
-scenes place it on the second.
-
-On the default testbench alone, ``test-resets``, ``test-e2e`` and
-``test-assoc`` hit every bin of ``reset_cg.kind_phase``, every bin of
-``error_cg.client_error`` except the excluded part_fault, both azimuth
-points and the five association points. The full ``make coverage`` has not
-been run again since.
+Two earlier faults of the cover points were fixed before this run. The
+azimuth points read binary32 words through ``$bitstoshortreal``, which
+Verilator takes as a binary64 pattern, so the step was always near zero, and
+in the ``azimuth_wrap`` scene each track's prediction crossed pi in the same
+frame as its detections, so no residual was wrapped. A third target now
+stands on the negative x axis. The descriptor read error was counted only
+when the error came on the first beat, although the scenes place it on the
+second.
 
 Features
 --------
@@ -314,8 +292,8 @@ Association cover points
 
 The association works by deferred acceptance over per-track candidate
 lists, with a limit of 64 proposals per ASSOC step. Its cover points watch
-the matching unit (``u_gate.u_match``). They were added after the last run
-below, so they have not been measured yet:
+the matching unit (``u_gate.u_match``). The scenes of ``test-assoc`` hit
+each of them:
 
 * ``c_assoc_proposal_limit``, an ASSOC step that ends after 64 proposals;
 * ``c_assoc_truncated_list``, a list word whose last entry is marked

@@ -91,35 +91,45 @@ and the `softfloatpy` package.
 ## Results
 
 Each figure names the make target that measured it. Targets are the
-customer's figures or the plan's step budgets.
+customer's figures or the plan's step budgets. The simulation, coverage,
+formal and mutant figures come from one run of `.ci/run` on a clean clone on
+an 8-core machine, which took 19 minutes 48 seconds.
 
 | measure | result | target | make target |
 |---|---|---|---|
 | FMA against softfloat `f32_mulAdd`, result and flags | 307,596 vectors, 0 mismatches | bit exact | `test-fma` |
 | square root, reciprocal, reciprocal square root, atan2, sine, cosine | worst 0.51 ulp | 1 or 2 ulp | `test-meas` |
 | measurement call latency, MODEL / RSQRT / RECIP / SINCOS | 43 / 13 / 13 / 23 cycles | 48 / 16 / 16 / 40 | `test-meas` |
-| end-to-end scenarios against the float64 model | 17 scenarios, worst position error 0.018 mm | 1 cm | `test-e2e` |
+| end-to-end scenarios against the float64 model | 17 scenarios, worst position error 0.022 mm | 1 cm | `test-e2e` |
 | parameter ends (1/64/256 and 4/64/256 builds) | 5 scenarios, worst position error 0.022 mm | 1 cm | `test-ends` |
-| frame of 256 tracks and 1,024 detections, spread ranges | 146,063 cycles | 200,000 | `perf` |
-| the same with clustered ranges (32 detections a window) | 161,137 cycles | 200,000 | `perf` |
-| the same with 32 groups of 8 contending tracks | 216,142 cycles (known issue) | 200,000 | `test-review` |
-| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.92 of the limit | 4 x alone + 2,000 | `test-multi` |
-| fair share at 4:2:1:1, normal and wide windows | worst +3.15 and -2.53 points | 5 points | `fairshare` |
-| completion latency against the specification's bound | worst 0.277 of the bound | 1.0 | `test-bound` |
-| SETUP / PREDICT / PICK | 57 / 228 / 10 cycles | 150 / 240 / 10 | `steps` |
-| GATE with 32 candidates / fewer | 123 / 67 cycles (known issue) | 90 | `steps` |
-| UPDATE hit / miss | 226 / 19 cycles | 240 / 40 | `steps` |
-| BIRTH | 69 cycles (known issue) | 50 | `steps` |
-| mutants, 30 live rows on four jobs in about 9 minutes | 23 killed, m05 proved equivalent, m14 waived, 5 frame rows not run (known issue) | no survivor | `mutants` |
-| partition guard proof | k-induction passes (unbounded) | | `prove-guard` |
+| frame of 256 tracks and 1,024 detections, spread / clustered ranges | 141,107 / 150,473 cycles | 200,000 | `test-perf` |
+| the same, 32 groups of 8 / 8 groups of 32 contending tracks | 155,181 / 161,015 cycles | 200,000 | `test-perf` |
+| the same, all tracks in one window of 32 detections (7,696 proposals) | 127,599 cycles | 200,000 | `test-perf` |
+| the same, every track hitting after a chain of 6,016 proposals, without and with 512 births | 162,716 / 177,686 cycles | 200,000 | `test-perf` |
+| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.94 of the limit | 4 x alone + 2,000 | `test-multi`, `test-buffers`, `test-assoc` |
+| fair share at 4:2:1:1, normal and wide windows | worst +3.16 and +2.58 points | 5 points | `test-fairshare` |
+| fair share, weight-4 client with 6 slots and 1,024 detections | -5.52 points in its first window (known issue), +2.25 once backlogged | 5 points | `test-fairshare` |
+| completion latency against the specification's bound | worst 0.447 of the bound | 1.0 | `test-bound` |
+| SETUP / PREDICT | 57 / 223 cycles | 150 / 240 | `steps` |
+| GATE with 32 candidates / fewer | 86 / 60 cycles | 90 | `steps` |
+| ASSOC per proposal, step start and end included | 3.27 cycles in steps of about 6 proposals (known issue) | 3 | `steps` |
+| UPDATE hit / miss | 163 / 6 cycles | 240 / 40 | `steps` |
+| BIRTH | 46 cycles | 50 | `steps` |
+| RTL line and branch coverage | 98.3% and 96.8% | 90% | `coverage` |
+| cover points of the test plan | 128 of 133 hit, 5 excluded with their reason | all | `coverage` |
+| mutants, 30 live rows | 29 killed, m05 proved equivalent by eqy | no survivor | `mutants` |
+| partition guard | k-induction passes (unbounded) | | `prove-guard` |
 | scheduler bound, a ready client waits at most Clients-1 turns | abc pdr passes (unbounded), 3 clients | | `prove-sched` |
 | client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
-| read burst steering, beats of ended frames dropped | abc pdr passes (unbounded), FIFO of 2 | | `prove-rd` |
-| association one-to-one, 2 clients of 2 slots, 4 detections | bounded model check passes to depth 20 | | `prove-assoc` |
-| `make formal`, all proofs on two jobs | 194 s | | `formal` |
+| read burst steering, beats of ended frames dropped | abc pdr passes (unbounded) | | `prove-rd` |
+| association one-to-one, 2 clients of 2 slots, 4 detections | bounded model check passes to depth 20 (known issue) | | `prove-assoc` |
 
-The full-size design has not finished synthesis in the flow yet (see the
-known issues), so `make synth` has no figures here.
+`make synth` ran on the full-size build at an earlier commit of this
+release (before the last gate unit and output buffer changes, see the known
+issues). It maps to 586,660 cells and 38 SRAM macros (20 of 1P 1024x64, 14
+of 1P 2048x64, 4 of 2P 256x32) in 22.7 mm², and the worst setup slack before
+placement at the slow corner is +0.882 ns with no failing endpoint. The
+report lists the cells per unit and the twenty worst paths by unit.
 
 ## Known issues
 
