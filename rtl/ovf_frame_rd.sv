@@ -88,6 +88,7 @@ module ovf_frame_rd
   logic        [      Depth-1:0] killed;
   logic        [  BeatWidth-1:0] load_burst;
   logic                          walk_killed;
+  logic                          walk_error;
   logic                          head_killed;
 
   assign head      = entry_q[head_q];
@@ -103,6 +104,7 @@ module ovf_frame_rd
   end
 
   assign walk_killed = load_kill_i[load_buffer_q];
+  assign walk_error  = beat_error_det && head.buffer == load_buffer_q;
   assign head_killed = load_kill_i[head.buffer];
 
   // ISSUE
@@ -122,7 +124,7 @@ module ovf_frame_rd
         push_entry.beats = BeatWidth'(DescBeats);
         push_req.addr    = desc_addr_i;
         push_req.beats   = BeatWidth'(DescBeats);
-      end else if (load_active_q && !walk_killed && !beat_error_det && load_left_q != '0) begin
+      end else if (load_active_q && !walk_killed && !walk_error && load_left_q != '0) begin
         push              = 1'b1;
         push_entry.kind   = KindDet;
         push_entry.buffer = load_buffer_q;
@@ -160,7 +162,7 @@ module ovf_frame_rd
       load_buffer_q <= load_buffer_i;
       load_addr_q   <= load_addr_i;
       load_left_q   <= load_beats_i;
-    end else if (walk_killed || beat_error_det) begin
+    end else if (walk_killed || walk_error) begin
       load_active_q <= 1'b0;
       load_left_q   <= '0;
     end else if (push && push_entry.kind == KindDet) begin
