@@ -24,8 +24,10 @@ module ovf_lane
     input  logic [RegWidth-1:0] wd_i,
     input  logic                alt_dest_i,
     input  f32_t                bus_i,
-    // Broadcast read port
-    input  logic [RegWidth-1:0] bus_addr_i,
+    // Broadcast read port: the address is the next instruction's, taken
+    // when the sequencer loads its instruction register
+    input  logic                bus_addr_load_i,
+    input  logic [RegWidth-1:0] bus_addr_next_i,
     input  logic                bus_read_i,
     output f32_t                bus_data_o,
     // Residual latches
@@ -61,6 +63,7 @@ module ovf_lane
   f32_t [         2:0] latch_src;
   logic [RegWidth-1:0] ra_eff;
   logic [RegWidth-1:0] wd_eff;
+  logic [RegWidth-1:0] bus_addr_q;
   f32_t                ra_data;
   f32_t                rb_data;
   f32_t                latch_data;
@@ -87,6 +90,18 @@ module ovf_lane
   assign ra_eff = rel_i ? ra_i + RegWidth'(Index) : ra_i;
   assign wd_eff = alt_dest_i ? rb_i : (rel_i ? wd_i + RegWidth'(Index) : wd_i);
 
+  // BROADCAST READ ADDRESS
+  // A copy of the bus index of the sequencer's instruction register, loaded
+  // on the same condition, so that the read of another lane's operand starts
+  // at a flop of this lane and not at the far side of the engine.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_addr_q <= '0;
+    end else if (bus_addr_load_i) begin
+      bus_addr_q <= bus_addr_next_i;
+    end
+  end
+
   // REGISTER READS WITH BYPASS
   function automatic f32_t read_port(input logic [RegWidth-1:0] addr);
     if (fma_valid && dest_q[FmaLatency] == addr) begin
@@ -97,7 +112,7 @@ module ovf_lane
 
   assign ra_data    = read_port(ra_eff);
   assign rb_data    = read_port(rb_i);
-  assign bus_data_o = read_port(bus_addr_i);
+  assign bus_data_o = read_port(bus_addr_q);
   // The instruction that takes a batch reads its set directly, because the
   // working copy is written at the end of that cycle.
   assign latch_src  = latch_direct_i ? latch_q[res_take_set_i] : taken_q;
@@ -214,8 +229,8 @@ module ovf_lane
   ));
   a_read_bus_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bus_read_i |-> bus_addr_i < RegWidth'(Regs) && was_written(
-      bus_addr_i
+    bus_read_i |-> bus_addr_q < RegWidth'(Regs) && was_written(
+      bus_addr_q
   ));
   a_dest_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> wd_eff < RegWidth'(Regs));

@@ -125,7 +125,13 @@ module ovf_mx_engine
   logic            [       LaneWidth-1:0] alt_lane;
   logic                                   dist_issue;
   logic            [                 2:0] bus_src;
+  // Bit 5 only indexes a lane register, which the lanes take from their own
+  // copy of the index
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [                 8:0] bus_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   bus_addr_load;
+  logic            [        RegWidth-1:0] bus_addr_next;
   f32_t                                   imm;
   logic                                   meas_capture;
   logic            [                 1:0] meas_operand;
@@ -272,6 +278,8 @@ module ovf_mx_engine
       .dist_o          (dist_issue),
       .bus_src_o       (bus_src),
       .bus_idx_o       (bus_idx),
+      .bus_addr_load_o (bus_addr_load),
+      .bus_addr_next_o (bus_addr_next),
       .imm_o           (imm),
       .meas_capture_o  (meas_capture),
       .meas_operand_o  (meas_operand),
@@ -367,7 +375,8 @@ module ovf_mx_engine
         .wd_i            (wd),
         .alt_dest_i      (alt_dest && alt_lane == LaneWidth'(l)),
         .bus_i           (bus),
-        .bus_addr_i      (bus_idx[RegWidth-1:0]),
+        .bus_addr_load_i (bus_addr_load),
+        .bus_addr_next_i (bus_addr_next),
         .bus_read_i      (issue && bus_src == BusLane && bus_idx[8:6] == LaneWidth'(l)),
         .bus_data_o      (lane_bus_data[l]),
         .res_write_i     (res_valid_i && (res_i.all_lanes || res_i.lane == LaneWidth'(l))),

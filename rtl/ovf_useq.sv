@@ -46,6 +46,8 @@ module ovf_useq
     // Broadcast bus
     output logic           [          2:0] bus_src_o,
     output logic           [          8:0] bus_idx_o,
+    output logic                           bus_addr_load_o,   // instruction register loads
+    output logic           [ RegWidth-1:0] bus_addr_next_o,   // its next bus register index
     output f32_t                           imm_o,
     // Side operations
     output logic                           meas_capture_o,
@@ -160,6 +162,10 @@ module ovf_useq
   logic      [    PcWidth-1:0] fetch_addr;
   logic      [    PcWidth-1:0] entry;
   logic      [UinstrWidth-1:0] rom_word;
+  // Only the bus index of the fetched word is read before ir_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  uinstr_t                     rom_instr;
+  /* verilator lint_on UNUSEDSIGNAL */
   uinstr_t                     ir_q;
   logic                        ir_valid_q;
   inflight_t                   inflight_q    [Stages];
@@ -364,6 +370,12 @@ module ovf_useq
   assign dist_o           = issue_o && ir_q.distance;
   assign bus_src_o        = uses_bus ? ir_q.bus_src : BusNone;
   assign bus_idx_o        = ir_q.bus_idx;
+
+  // The lanes keep their own copy of the bus register index, loaded exactly
+  // when ir_q is, so their broadcast read starts at a flop of the lane.
+  assign rom_instr        = uinstr_t'(rom_word);
+  assign bus_addr_load_o  = start_i || (!end_o && issue_o);
+  assign bus_addr_next_o  = rom_instr.bus_idx[RegWidth-1:0];
   assign meas_capture_o   = issue_o && ir_q.meas_capture;
   assign meas_operand_o   = ir_q.meas_operand;
   assign meas_forward_o   = ir_q.meas_capture && ir_q.meas_call;
