@@ -107,11 +107,13 @@ Not yet done
 Verification gaps
 -----------------
 
-* The association one-to-one proof (``make prove-assoc``) assumes that no
-  client's pass start or soft reset falls inside an ASSOC step of another
-  client. The RTL allows that overlap. The top-level suites run clients side
-  by side with soft resets (``make test-assoc``, ``make test-resets``), but
-  nothing counts whether such an overlap occurred in them.
+* The association one-to-one proof (``make prove-assoc``) lets another
+  client start a pass or be cleared in any cycle of an ASSOC step, and
+  assumes this only of the step's own client, whose frame control does both
+  between its steps. It runs at two clients with fixed partitions of two
+  slots, four stored detections and candidate distances below 8 (raw
+  binary32 bits), so the proof says nothing about larger builds or about a
+  partition commit.
 * A partition fault in mid-LOAD, and a refused read of a queued frame's list,
   cannot be provoked at the top level, because CHECK tests every address
   against the window before a burst is issued. Both are covered by the frame

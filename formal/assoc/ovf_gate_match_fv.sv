@@ -101,14 +101,17 @@ module ovf_gate_match_fv
   );
 
   // STEPS OF ONE ENGINE
-  // Steps run one at a time, so nothing else reaches the unit during an
-  // ASSOC step. start_i is the engine's accept, which comes one cycle after
-  // the previous step ended at the earliest. A list is scanned only for a slot that holds nothing, before
-  // the first ASSOC step of a pass or as the rescan an ASSOC step asked for.
-  // BIRTH steps follow the last ASSOC step of a
-  // pass, and a PREDICT that drops a hold belongs to the next frame, whose
-  // GATE pass starts before its first ASSOC step. List contents are free
-  // apart from small distances, which are never NaN.
+  // Steps run one at a time, so no slot reset, list or birth of another
+  // step reaches the unit during an ASSOC step. start_i is the engine's
+  // accept, which comes one cycle after the previous step ended at the
+  // earliest. The frame control of the step's client starts a pass or
+  // clears the client only between its steps, but every other client can
+  // start a pass or be cleared in any cycle. A list is scanned only for a
+  // slot that holds nothing, before the first ASSOC step of a pass or as
+  // the rescan an ASSOC step asked for. BIRTH steps follow the last ASSOC
+  // step of a pass, and a PREDICT that drops a hold belongs to the next
+  // frame, whose GATE pass starts before its first ASSOC step. List
+  // contents are free apart from small distances, which are never NaN.
   logic       start_q = 1'b1;
   logic       busy_q;
   logic       step_client_q;
@@ -117,6 +120,10 @@ module ovf_gate_match_fv
   logic [1:0] matching_q;  // ASSOC steps have begun in this pass
   logic [1:0] rescan_q;    // the last ASSOC step asked for a rescan
   logic [1:0] rescan_slot_q [2];
+
+  logic step_client;
+
+  assign step_client = start_i ? client_i : step_client_q;
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
 
@@ -172,7 +179,7 @@ module ovf_gate_match_fv
     assume (!start_i || (!busy_q && !born_q[client_i] && !predicted_q[client_i]));
     if (busy_q || start_i) begin
       assume (!slot_reset_i && !list_ready_i && !birth_i);
-      assume (client_clear_i == '0 && pass_start_i == '0);
+      assume (!client_clear_i[step_client] && !pass_start_i[step_client]);
     end
     assume (!birth_i || birth_next_valid[birth_client_i]);
     assume (!list_ready_i || !holds[list_slot_i]);
