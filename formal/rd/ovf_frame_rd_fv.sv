@@ -99,27 +99,18 @@ module ovf_frame_rd_fv
   );
 
   // PORT AND FRAME CONTROL
-  // The port answers bursts in order with the beat count asked for. A fetch
-  // is held until taken and a new list starts only once the last one is done.
+  // The port answers bursts in order with the beat count asked for, and a
+  // new list starts only once the last one is done. A fetch is left free,
+  // because a soft reset withdraws one that has not been taken.
   logic start_q = 1'b1;
-  logic fetch_held_q;
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_held_q <= 1'b0;
-    end else begin
-      fetch_held_q <= desc_fetch_i && !desc_taken;
-    end
-  end
 
   always_comb begin
     if (start_q) begin
       assume (!rst_ni);
     end
     assume (!rd_beat_valid_i || burst_open);
-    assume (!fetch_held_q || desc_fetch_i);
     assume (!load_go_i || !load_busy);
   end
 
