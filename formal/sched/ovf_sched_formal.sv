@@ -26,8 +26,6 @@ module ovf_sched_formal
       AxiIdWidth: 4
   };
 
-  localparam logic [15:0] LongestStep = 16'd300;
-
   logic          [             3:0] weight       [3];
   ovf_step_req_t                    step_req     [3];
   logic          [             2:0] step_grant;
@@ -105,7 +103,8 @@ module ovf_sched_formal
       assume (!rst_ni);
     end
     assume (!eng_done_i || busy_q);
-    assume (done_cycles_i != '0 && done_cycles_i <= LongestStep);
+    // The engine counts a step from one and saturates, so any length is taken
+    assume (done_cycles_i != '0);
     assume ((held_q & ~step_valid_i) == '0);
     assume ((step_valid_i & ~has_work_i) == '0);
     assume (quantum_i != '0);
