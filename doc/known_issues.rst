@@ -114,6 +114,10 @@ Verification gaps
   slots, four stored detections and candidate distances below 8 (raw
   binary32 bits), so the proof says nothing about larger builds or about a
   partition commit.
+* The scene ``assoc_four`` of ``make test-assoc`` places its soft reset by a
+  fixed wait, tuned so that an ASSOC step of another client runs while the
+  reset client's frame ends. It fails when a change of step timing moves the
+  reset out of that window, and the wait must then be tuned again.
 * A partition fault in mid-LOAD, and a refused read of a queued frame's list,
   cannot be provoked at the top level, because CHECK tests every address
   against the window before a burst is issued. Both are covered by the frame

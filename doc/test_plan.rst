@@ -131,6 +131,12 @@ Features
        and faulting clients
      - ``test-multi`` ``iso_equal``, ``iso_wide``
      -
+   * - Four clients matching full candidate lists at once, one of them
+       soft-reset while the others run ASSOC steps: every client
+       bit-identical to its run alone (charge included), the model, the
+       completion bound
+     - ``test-assoc`` ``assoc_four``
+     -
    * - Completion bound
      - ``test-bound`` on the logs of ``test-multi``; ``formal``
        (scheduler, bounded)

@@ -55,7 +55,8 @@ test-review: review-tb
 include dv/unit/gate_match.mk
 
 # Association cases on the default build: charge beside flooders, a held
-# detection contested in the next frame, and windows past 32 candidates.
+# detection contested in the next frame, windows past 32 candidates, and four
+# clients matching at once beside a soft reset.
 test-assoc: review-tb
 	python3 dv/model/assoc_ref.py --self-test
 	python3 dv/tests/run_multi.py --group assoc --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \

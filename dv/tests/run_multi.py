@@ -12,6 +12,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "model"))
 import ovf_model as om  # noqa: E402
 import run_e2e as e2e  # noqa: E402
+import run_ends as ends  # noqa: E402
 import scenarios_assoc as sa  # noqa: E402
 import scenarios_multi as sm  # noqa: E402
 import scenarios_perf as sp  # noqa: E402
@@ -221,6 +222,65 @@ def check_pair(alone, crowd):
     return problems, lines, worst
 
 
+def check_alone(alone, crowd, c):
+    """A client beside the others must complete every frame exactly as it
+    did alone, charge included. A frame ABORTED in both runs is left out,
+    because its charge depends on where the soft reset fell."""
+    problems = []
+    rows_a, rows_c = alone["table"].get(c, []), crowd["table"].get(c, [])
+    if not rows_a or len(rows_a) != len(rows_c):
+        problems.append(f"client {c}: {len(rows_c)} completions beside the others, "
+                        f"{len(rows_a)} alone")
+    rec_a, rec_c = victim_records(alone, c), victim_records(crowd, c)
+    same = 0
+    for k, (ra, rc) in enumerate(zip(rows_a, rows_c)):
+        status = (ra["words"][1] & 0xF, rc["words"][1] & 0xF)
+        if status == (om.STATUS_ABORTED, om.STATUS_ABORTED):
+            continue
+        if ra["words"] != rc["words"]:
+            crowd_words = " ".join(f"{w:#x}" for w in rc["words"])
+            alone_words = " ".join(f"{w:#x}" for w in ra["words"])
+            problems.append(f"client {c} frame {k}: completion {crowd_words} beside the "
+                            f"others, alone {alone_words}")
+        elif rec_a[k] != rec_c[k]:
+            diff = sum(1 for x, y in zip(rec_a[k], rec_c[k]) if x != y)
+            diff += abs(len(rec_a[k]) - len(rec_c[k]))
+            problems.append(f"client {c} frame {k}: {diff} output words differ from the "
+                            f"run alone")
+        else:
+            same += 1
+    return problems, same
+
+
+def reset_overlap(log_path, steps_path, c):
+    """ASSOC steps of other clients between the end of the reset client's
+    last step and its ABORTED completion, where its tracks are cleared."""
+    reset = aborted = None
+    for line in Path(log_path).read_text().splitlines():
+        tok = line.split()
+        if tok[:2] == ["SOFT_RESET", str(c)] and reset is None:
+            reset = int(tok[2])
+        elif (tok[:2] == ["COMPL", str(c)] and reset is not None and aborted is None
+              and int(tok[4], 0) & 0xF == om.STATUS_ABORTED):
+            aborted = int(tok[2])
+    if reset is None or aborted is None:
+        return ["no SOFT_RESET line or no ABORTED completion of the reset client"], []
+    steps = step_report.parse(steps_path)
+    own = [st for st in steps if st["client"] == c and st["start"] <= aborted]
+    if not own:
+        return ["the reset client ran no step"], []
+    last = own[-1]
+    others = [st for st in steps if st["client"] != c and st["kind"] == "StepAssoc"
+              and st["end"] >= last["end"] and st["start"] <= aborted]
+    lines = [f"soft reset of client {c} at cycle {reset}, its last step ({last['kind']}) "
+             f"ended at {last['end']}, ABORTED at {aborted}; {len(others)} ASSOC steps of "
+             f"clients {sorted({st['client'] for st in others})} ran in between"]
+    problems = []
+    if not others:
+        problems.append("no ASSOC step of another client ran while the reset client ended")
+    return problems, lines
+
+
 def check_fairshare(result):
     meta = result["exp"]["meta"]
     log = result["log"]
@@ -407,6 +467,9 @@ def self_test_mutations(out, names):
         cases.append(("dr8_soft_reset", "an ABORTED frame reported OK", abort_to_ok))
     if "resets" in names:
         cases.append(("resets", "a completion for a frame lost to rst", extra_compl))
+    if "assoc_four" in names:
+        cases.append(("assoc_four_crowd", "COMPL5 of a client beside the others",
+                      lambda lines: bump_word(lines, "COMPL 1 ", 5)))
     for name, what, fn in cases:
         log = out / f"{name}.log"
         bad = out / f"{name}.bad.log"
@@ -416,6 +479,9 @@ def self_test_mutations(out, names):
             alone = check(out / "iso_equal_alone.json", out / "iso_equal_alone.log")
             problems += [p for p in check_pair(alone, check(out / f"{name}.json", bad))[0]
                          if "latency" not in p]
+        if name == "assoc_four_crowd":
+            alone = check(out / "assoc_four_alone1.json", out / "assoc_four_alone1.log")
+            problems = check_alone(alone, check(out / f"{name}.json", bad), 1)[0]
         if problems:
             print(f"PASS self-test: {what} is caught ({problems[0]})")
         else:
@@ -493,7 +559,7 @@ def main(argv):
             name, cmd, scene = item
             (out / f"{name}.log").unlink(missing_ok=True)
             (out / f"{name}.steps").unlink(missing_ok=True)
-            if scene.meta.get("kind") == "perf":
+            if scene.meta.get("kind") in ("perf", "crowd"):
                 return name, run_sim_steps(binary, cmd, out / f"{name}.log", args.max_cycles)
             return name, e2e.run_sim(binary, cmd, out / f"{name}.log", args.max_cycles)
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -523,6 +589,17 @@ def main(argv):
         elif kind == "perf" and not args.self_test:
             found, extra = check_perf(result, out / f"{name}.steps")
             result["problems"] += found
+        elif kind == "crowd" and not args.self_test and log.exists():
+            found, rows, skipped = ends.check_bound(out / f"{name}.json", log,
+                                                    out / f"{name}.cmd", out / f"{name}.steps")
+            if not rows:
+                found.append("no frame checked against the completion bound")
+            result["problems"] += found
+            extra = [f"bound: {ends.bound_summary(rows, skipped)}"]
+            if scene.meta["role"] == "crowd":
+                found, more = reset_overlap(log, out / f"{name}.steps", scene.meta["reset"])
+                result["problems"] += found
+                extra += more
         scene_check = getattr(scene, "extra_check", None)
         if scene_check is not None and not args.self_test:
             found, more = scene_check(result)
@@ -551,6 +628,29 @@ def main(argv):
                          f"isolation: worst latency {worst:.2f} of its bound")
         for text in lines:
             print(f"  {text}")
+        for text in problems[:e2e.MAX_PROBLEMS]:
+            print(f"  {text}")
+
+    for name, _, scene in made:
+        meta = scene.meta
+        if meta.get("kind") != "crowd" or meta["role"] != "crowd":
+            continue
+        checks += 1
+        problems, same = [], 0
+        for c in meta["clients"]:
+            alone = results.get(f"{meta['pair']}_alone{c}")
+            if alone is None:
+                problems.append(f"client {c}: no run alone")
+                continue
+            found, equal = check_alone(alone, results[name], c)
+            problems += found
+            same += equal
+        word, fails = e2e.verdict(meta["pair"], problems, True, known)
+        failed += fails
+        xfailed += word == "XFAIL"
+        e2e.verdict_line(word, meta["pair"], known,
+                         f"{same} frames of {len(meta['clients'])} clients equal to their "
+                         f"runs alone")
         for text in problems[:e2e.MAX_PROBLEMS]:
             print(f"  {text}")
 

@@ -385,6 +385,85 @@ def wide_ties(name="wide_window_ties", seed=353):
     return s
 
 
+# FOUR CLIENTS CONTENDING AT ONCE
+# Every client holds 32 identical tracks over a block of 32 identical
+# detections. Track i takes detection i after i refusals, so every list is
+# full, the tracks stay identical from frame to frame, and the ASSOC steps
+# of the clients interleave. One client starts its frame late and is
+# soft-reset while the others run their ASSOC steps, so that its tracks are
+# cleared beside their matching. Each client's results must equal those of
+# the same frames run alone, where the reset falls early in the frame.
+FOUR_TRACKS = 32
+FOUR_RESET = 2
+FOUR_LATE = 18_000        # cycles between the others' pushes and the late one
+FOUR_RESET_WAIT = dict(alone=2_000, crowd=19_300)
+
+
+def four_births(s, c):
+    births = [(40.0 + 30.0 * c, -0.6 + 0.4 * c, 0.0)] * FOUR_TRACKS
+    res = s.frame(c, births, dt=FRAME_DT, margins=False)
+    if res.births != FOUR_TRACKS:
+        raise ScenarioError(f"{s.name}: client {c} gave {res.births} births")
+
+
+def four_contend(s, c, k):
+    slot = min(s.model.tracks[c].tracks)
+    h, S, _ = prediction(s, slot, c=c)
+    z = det_at(h, S, 1.0 + 0.3 * c + 0.5 * k, (1.0, 0.4, 0.2))
+    res = s.frame(c, [z] * FOUR_TRACKS, dt=FRAME_DT)
+    lists = {}
+    for p in res.pairs:
+        lists[p.slot] = lists.get(p.slot, 0) + 1
+    filled = sum(1 for n in lists.values() if n == FOUR_TRACKS)
+    held, proposals, _ = ar.deferred_acceptance(pair_set(res, s.cfg.tracks))
+    if held != {slot: p.index for slot, p in res.matches.items()}:
+        raise ScenarioError(f"{s.name}: the model's matching is not the greedy reference's")
+    if filled != FOUR_TRACKS or len(res.matches) != FOUR_TRACKS:
+        raise ScenarioError(f"{s.name}: client {c} frame {k}: {filled} full lists and "
+                            f"{len(res.matches)} hits")
+    s.notes.append(f"client {c} frame {k}: {filled} full lists, {proposals} proposals")
+
+
+def assoc_four(name, clients, role):
+    s = sm.MultiScene(name, 354, latency=(0, 40), stall=20)
+    s.meta = dict(kind="crowd", role=role, clients=list(clients), reset=FOUR_RESET,
+                  pair="assoc_four")
+    for c in clients:
+        s.setup_client(c, params=sm.PERF_PARAMS)
+    for c in clients:
+        four_births(s, c)
+    s.settle()
+
+    s.comment(f"client {FOUR_RESET} starts late and is soft-reset in mid-frame")
+    for c in clients:
+        if c != FOUR_RESET:
+            four_contend(s, c, 0)
+    if FOUR_RESET in clients:
+        if role == "crowd":
+            s.cmds.append(f"wait {FOUR_LATE}")
+        four_contend(s, FOUR_RESET, 0)
+        s.cmds.append(f"wait {FOUR_RESET_WAIT[role]}")
+        s.soft_reset(FOUR_RESET, fate=sm.ABORT)
+    s.settle()
+
+    s.comment(f"client {FOUR_RESET} starts again beside further frames of the others")
+    for c in clients:
+        if c == FOUR_RESET:
+            four_births(s, c)
+            s.wait_client(c)
+            four_contend(s, c, 0)
+        else:
+            four_contend(s, c, 1)
+    s.settle()
+    return s
+
+
+def assoc_four_set():
+    clients = range(om.Config().clients)
+    return ([assoc_four(f"assoc_four_alone{c}", [c], "alone") for c in clients]
+            + [assoc_four("assoc_four_crowd", list(clients), "crowd")])
+
+
 # REGISTRY
 GROUPS = {
     "perf": {
@@ -401,5 +480,6 @@ GROUPS = {
                                  assoc_charge("assoc_charge_crowd", True)],
         "da2_held_then_contested": lambda: [held_then_contested()],
         "wide_window_ties": lambda: [wide_ties()],
+        "assoc_four": assoc_four_set,
     },
 }
