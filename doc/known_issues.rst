@@ -107,12 +107,13 @@ Not yet done
 Verification gaps
 -----------------
 
-* The association one-to-one proof (``make prove-assoc``) lets another
-  client start a pass or be cleared in any cycle of an ASSOC step, and
-  assumes this only of the step's own client, whose frame control does both
-  between its steps. It runs at two clients with fixed partitions of two
-  slots, four stored detections and candidate distances below 8 (raw
-  binary32 bits), so the proof says nothing about larger builds or about a
+* The association one-to-one proofs (``make prove-assoc`` and
+  ``prove-assoc4``) let another client start a pass or be cleared in any
+  cycle of an ASSOC step, and assume this only of the step's own client,
+  whose frame control does both between its steps. They run at two and at
+  four clients with fixed partitions of two slots each, four stored
+  detections and candidate distances below 8 (raw binary32 bits), so they
+  say nothing about larger partitions or detection counts, or about a
   partition commit.
 * The scene ``assoc_four`` of ``make test-assoc`` places its soft reset by a
   fixed wait, tuned so that an ASSOC step of another client runs while the

@@ -168,7 +168,8 @@ Invariants
    * - Association is one-to-one
      - record checker against the model in ``test-e2e``; ``tb_gate`` with
        the one-to-one checker bound in; ``formal`` (matching unit at two
-       clients of two slots and four detections, unbounded by k-induction)
+       and at four clients of two slots each and four detections, unbounded
+       by k-induction)
      - association cover points
    * - Every accepted job completes or reports an error within the bound
      - ``test-bound``; ``formal`` (scheduler, bounded)

@@ -1,28 +1,34 @@
-// Formal harness of the association matching at two clients of two slots each.
+// Formal harness of the association matching at clients of two slots each.
 module ovf_gate_match_fv
   import ovf_pkg::*;
   import ovf_gate_pkg::*;
-(
-  input logic                   clk_i,
-  input logic                   rst_ni,
-  input logic [            1:0] client_clear_i,
-  input logic [            1:0] pass_start_i,
-  input logic [            3:0] slot_valid_i,
-  input logic                   start_i,
-  input logic                   client_i,
-  input logic                   slot_reset_i,
-  input logic [            1:0] slot_reset_slot_i,
-  input logic                   list_ready_i,
-  input logic [            1:0] list_slot_i,
-  input logic                   list_filled_i,
-  input ovf_list_word_t         list_data_i,
-  input logic                   birth_i,
-  input logic                   birth_client_i
+#(
+  parameter int unsigned Clients = 2
+) (
+  input logic                               clk_i,
+  input logic                               rst_ni,
+  input logic [                Clients-1:0] client_clear_i,
+  input logic [                Clients-1:0] pass_start_i,
+  input logic [              2*Clients-1:0] slot_valid_i,
+  input logic                               start_i,
+  input logic [        $clog2(Clients)-1:0] client_i,
+  input logic                               slot_reset_i,
+  input logic [    $clog2(2*Clients)-1:0]   slot_reset_slot_i,
+  input logic                               list_ready_i,
+  input logic [    $clog2(2*Clients)-1:0]   list_slot_i,
+  input logic                               list_filled_i,
+  input ovf_list_word_t                     list_data_i,
+  input logic                               birth_i,
+  input logic [        $clog2(Clients)-1:0] birth_client_i
 );
 
+  localparam int unsigned Tracks     = 2 * Clients;
+  localparam int unsigned ClientBits = $clog2(Clients);
+  localparam int unsigned SlotBits   = $clog2(Tracks);
+
   localparam ovf_cfg_t Cfg = '{
-    Clients: 2,
-    Tracks: 4,
+    Clients: Clients,
+    Tracks: Tracks,
     Detections: 4,
     Lanes: 8,
     DescQueueDepth: 2,
@@ -45,20 +51,26 @@ module ovf_gate_match_fv
   logic                     pos_wr;
   logic [    SlotWidth-1:0] pos_slot;
   logic [ ListPosWidth-1:0] pos;
-  logic [              3:0] holds;
-  logic [              1:0] birth_next_valid;
-  logic [     DetWidth-1:0] birth_next       [2];
-  logic [DetCountWidth-1:0] taken            [2];
-  logic [DetCountWidth-1:0] det_stored       [2];
+  logic [       Tracks-1:0] holds;
+  logic [      Clients-1:0] birth_next_valid;
+  logic [     DetWidth-1:0] birth_next       [Clients];
+  logic [DetCountWidth-1:0] taken            [Clients];
+  logic [DetCountWidth-1:0] det_stored       [Clients];
 
-  // Each client owns two slots
+  // Client c owns slots 2c and 2c + 1
   logic [SlotWidth-1:0] first;
   logic [SlotWidth-1:0] last;
 
-  assign first         = client_i ? SlotWidth'(2) : SlotWidth'(0);
-  assign last          = client_i ? SlotWidth'(3) : SlotWidth'(1);
-  assign det_stored[0] = DetCountWidth'(4);
-  assign det_stored[1] = DetCountWidth'(4);
+  assign first = SlotWidth'(2 * client_i);
+  assign last  = SlotWidth'(2 * client_i + 1);
+
+  for (genvar c = 0; c < Clients; c++) begin : g_stored
+    assign det_stored[c] = DetCountWidth'(4);
+  end
+
+  function automatic logic [ClientBits-1:0] owner(input logic [SlotBits-1:0] slot);
+    return slot[SlotBits-1:1];
+  endfunction
 
   ovf_gate_match #(
     .Cfg(Cfg)
@@ -112,16 +124,15 @@ module ovf_gate_match_fv
   // step of a pass, and a PREDICT that drops a hold belongs to the next
   // frame, whose GATE pass starts before its first ASSOC step. List
   // contents are free apart from small distances, which are never NaN.
-  logic       start_q = 1'b1;
-  logic       busy_q;
-  logic       step_client_q;
-  logic [1:0] born_q;      // BIRTH steps have begun in this pass
-  logic [1:0] predicted_q; // PREDICT has dropped a hold, the next pass follows
-  logic [1:0] matching_q;  // ASSOC steps have begun in this pass
-  logic [1:0] rescan_q;    // the last ASSOC step asked for a rescan
-  logic [1:0] rescan_slot_q [2];
-
-  logic step_client;
+  logic                  start_q = 1'b1;
+  logic                  busy_q;
+  logic [ClientBits-1:0] step_client_q;
+  logic [   Clients-1:0] born_q;       // BIRTH steps have begun in this pass
+  logic [   Clients-1:0] predicted_q;  // PREDICT has dropped a hold, the next pass follows
+  logic [   Clients-1:0] matching_q;   // ASSOC steps have begun in this pass
+  logic [   Clients-1:0] rescan_q;     // the last ASSOC step asked for a rescan
+  logic [  SlotBits-1:0] rescan_slot_q [Clients];
+  logic [ClientBits-1:0] step_client;
 
   assign step_client = start_i ? client_i : step_client_q;
 
@@ -130,7 +141,7 @@ module ovf_gate_match_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q        <= 1'b0;
-      step_client_q <= 1'b0;
+      step_client_q <= '0;
     end else if (start_i) begin
       busy_q        <= 1'b1;
       step_client_q <= client_i;
@@ -139,7 +150,7 @@ module ovf_gate_match_fv
     end
   end
 
-  for (genvar c = 0; c < 2; c++) begin : g_born
+  for (genvar c = 0; c < Clients; c++) begin : g_born
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         born_q[c]        <= 1'b0;
@@ -153,19 +164,20 @@ module ovf_gate_match_fv
         matching_q[c]  <= 1'b0;
         rescan_q[c]    <= 1'b0;
       end else begin
-        if (start_i && client_i == 1'(c)) begin
+        if (start_i && client_i == ClientBits'(c)) begin
           matching_q[c] <= 1'b1;
         end
-        if (done && step_client_q == 1'(c)) begin
+        if (done && step_client_q == ClientBits'(c)) begin
           rescan_q[c]      <= rescan;
-          rescan_slot_q[c] <= rescan_slot[1:0];
-        end else if (list_ready_i && list_slot_i[1] == 1'(c)) begin
+          rescan_slot_q[c] <= rescan_slot[SlotBits-1:0];
+        end else if (list_ready_i && owner(list_slot_i) == ClientBits'(c)) begin
           rescan_q[c] <= 1'b0;
         end
-        if (birth_i && birth_client_i == 1'(c)) begin
+        if (birth_i && birth_client_i == ClientBits'(c)) begin
           born_q[c] <= 1'b1;
         end
-        if (slot_reset_i && slot_reset_slot_i[1] == 1'(c) && holds[slot_reset_slot_i]) begin
+        if (slot_reset_i && owner(slot_reset_slot_i) == ClientBits'(c)
+            && holds[slot_reset_slot_i]) begin
           predicted_q[c] <= 1'b1;
         end
       end
@@ -183,8 +195,8 @@ module ovf_gate_match_fv
     end
     assume (!birth_i || birth_next_valid[birth_client_i]);
     assume (!list_ready_i || !holds[list_slot_i]);
-    assume (!list_ready_i || !matching_q[list_slot_i[1]]
-            || (rescan_q[list_slot_i[1]] && rescan_slot_q[list_slot_i[1]] == list_slot_i));
+    assume (!list_ready_i || !matching_q[owner(list_slot_i)]
+            || (rescan_q[owner(list_slot_i)] && rescan_slot_q[owner(list_slot_i)] == list_slot_i));
     for (int e = 0; e < WordEntries; e++) begin
       assume (list_data_i[e].key.addr < DetWidth'(4));
       assume (list_data_i[e].key.distance[31:3] == '0);
@@ -195,7 +207,7 @@ module ovf_gate_match_fv
   // The unit's state tied to the harness and to the shadow holds of the
   // one-to-one checker. All but the harness flags have a concurrent form
   // of the same name in the unit (a_ prefix) or in the checker (_a suffix),
-  // so simulation checks them too. Slot s belongs to client s[1].
+  // so simulation checks them too. Slot s belongs to client s / 2.
   localparam logic [2:0] StateIdle     = 3'd0;
   localparam logic [2:0] StateEmpty    = 3'd1;
   localparam logic [2:0] StateListWait = 3'd2;
@@ -205,33 +217,33 @@ module ovf_gate_match_fv
   localparam logic [2:0] StateEnd      = 3'd6;
 
   // Holder entries, and the same with a write still on its way applied
-  ovf_holder_t holder_store [2][4];
-  ovf_holder_t holder_now   [2][4];
+  ovf_holder_t holder_store [Clients][4];
+  ovf_holder_t holder_now   [Clients][4];
 
-  for (genvar c = 0; c < 2; c++) begin : g_store
+  for (genvar c = 0; c < Clients; c++) begin : g_store
     for (genvar d = 0; d < 4; d++) begin : g_entry
       assign holder_store[c][d] = u_match.g_holder[c].u_holder.g_array.mem_q[d];
-      assign holder_now[c][d]   = (u_match.wr_pending_q && u_match.client_q == 1'(c)
+      assign holder_now[c][d]   = (u_match.wr_pending_q && u_match.client_q == ClientBits'(c)
                                    && u_match.wr_addr_q == 2'(d))
                                 ? u_match.wr_data_q : holder_store[c][d];
     end
   end
 
-  logic [2:0] state;
-  logic       client;
-  logic       proposing;
-  logic       prefetching;
-  logic [1:0] slot;
-  logic [1:0] prefetch_slot;
-  logic [1:0] offer_addr;
-  logic [1:0] held_free;     // no birth and no dropped hold since the pass start
+  logic [           2:0] state;
+  logic [ClientBits-1:0] client;
+  logic                  proposing;
+  logic                  prefetching;
+  logic [  SlotBits-1:0] slot;
+  logic [  SlotBits-1:0] prefetch_slot;
+  logic [           1:0] offer_addr;
+  logic [   Clients-1:0] held_free;  // no birth and no dropped hold since the pass start
 
   assign state         = 3'(u_match.state_q);
   assign client        = u_match.client_q;
   assign proposing     = state inside {StateListWait, StatePropose, StateHoldWait, StateDecide};
   assign prefetching   = u_match.prefetch_q != 2'd0;
-  assign slot          = u_match.slot_q[1:0];
-  assign prefetch_slot = u_match.prefetch_slot_q[1:0];
+  assign slot          = u_match.slot_q[SlotBits-1:0];
+  assign prefetch_slot = u_match.prefetch_slot_q[SlotBits-1:0];
   assign offer_addr    = u_match.offer_q.key.addr[1:0];
   assign held_free     = ~born_q & ~predicted_q;
 
@@ -258,15 +270,15 @@ module ovf_gate_match_fv
     harness_agrees = (busy_q == (state != StateIdle)) && state != 3'd7;
     if (busy_q) begin
       harness_agrees &= step_client_q == client && matching_q[client] && held_free[client]
-                     && u_match.last_q == (client ? 9'd3 : 9'd1)
-                     && u_match.lower_q == (client ? 4'b1100 : 4'b1111);
+                     && u_match.last_q == SlotWidth'(2 * client + 1)
+                     && u_match.lower_q == {Tracks{1'b1}} << (2 * client);
     end
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Clients; c++) begin
       if (!matching_q[c] && !born_q[c]) begin
         harness_agrees &= u_match.held_bits_q[c] == '0;
       end
       if (u_match.resume_valid_q[c]) begin
-        harness_agrees &= matching_q[c] && (busy_q && client == 1'(c) || !rescan_q[c]);
+        harness_agrees &= matching_q[c] && (busy_q && client == ClientBits'(c) || !rescan_q[c]);
       end
     end
 
@@ -280,7 +292,8 @@ module ovf_gate_match_fv
     // Slot roles
     proposer_alone = 1'b1;
     if (proposing) begin
-      proposer_alone = u_match.slot_q[8:2] == '0 && slot[1] == client && !u_match.holds_q[slot]
+      proposer_alone = u_match.slot_q[8:SlotBits] == '0 && owner(slot) == client
+                    && !u_match.holds_q[slot]
                     && !u_match.free_q[slot] && !u_match.resume_valid_q[client]
                     && !(prefetching && prefetch_slot == slot);
     end
@@ -289,20 +302,21 @@ module ovf_gate_match_fv
     prefetch_free         = 1'b1;
     if (prefetching) begin
       prefetch_in_partition = !(state inside {StateIdle, StateEmpty})
-                           && u_match.prefetch_slot_q[8:2] == '0 && prefetch_slot[1] == client
+                           && u_match.prefetch_slot_q[8:SlotBits] == '0
+                           && owner(prefetch_slot) == client
                            && !(u_match.resume_valid_q[client]
                                 && u_match.resume_slot_q[client] == u_match.prefetch_slot_q);
       prefetch_free = !u_match.holds_q[prefetch_slot] && !u_match.free_q[prefetch_slot];
     end
 
     resume_holds_none = 1'b1;
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Clients; c++) begin
       if (u_match.resume_valid_q[c]) begin
-        resume_holds_none &= u_match.resume_slot_q[c][8:2] == '0
-                          && u_match.resume_slot_q[c][1] == 1'(c)
-                          && !u_match.holds_q[u_match.resume_slot_q[c][1:0]]
-                          && !u_match.free_q[u_match.resume_slot_q[c][1:0]]
-                          && (client != 1'(c) || state inside {StateIdle, StateEnd});
+        resume_holds_none &= u_match.resume_slot_q[c][8:SlotBits] == '0
+                          && owner(u_match.resume_slot_q[c][SlotBits-1:0]) == ClientBits'(c)
+                          && !u_match.holds_q[u_match.resume_slot_q[c][SlotBits-1:0]]
+                          && !u_match.free_q[u_match.resume_slot_q[c][SlotBits-1:0]]
+                          && (client != ClientBits'(c) || state inside {StateIdle, StateEnd});
       end
     end
 
@@ -328,30 +342,34 @@ module ovf_gate_match_fv
     held_named    = 1'b1;
     held_distinct = 1'b1;
     stored_shadow = 1'b1;
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Clients; c++) begin
       for (int d = 0; d < 4; d++) begin
         if (held_free[c] && u_match.held_bits_q[c][d]) begin
-          held_named &= holder_now[c][d].slot[8:2] == '0 && holder_now[c][d].slot[1] == 1'(c)
-                     && u_match.holds_q[holder_now[c][d].slot[1:0]];
+          held_named &= holder_now[c][d].slot[8:SlotBits] == '0
+                     && owner(holder_now[c][d].slot[SlotBits-1:0]) == ClientBits'(c)
+                     && u_match.holds_q[holder_now[c][d].slot[SlotBits-1:0]];
           for (int e = d + 1; e < 4; e++) begin
             if (u_match.held_bits_q[c][e]) begin
               held_distinct &= holder_now[c][d].slot != holder_now[c][e].slot;
             end
           end
-          stored_shadow &= u_match.u_one_to_one_check.owned_q[holder_now[c][d].slot[1:0]]
-                        && u_match.u_one_to_one_check.client_q[holder_now[c][d].slot[1:0]] == 2'(c)
-                        && u_match.u_one_to_one_check.det_q[holder_now[c][d].slot[1:0]] == 10'(d);
+          stored_shadow &= u_match.u_one_to_one_check.owned_q[holder_now[c][d].slot[SlotBits-1:0]]
+                        && u_match.u_one_to_one_check.client_q[holder_now[c][d].slot[SlotBits-1:0]]
+                           == ClientWidth'(c)
+                        && u_match.u_one_to_one_check.det_q[holder_now[c][d].slot[SlotBits-1:0]]
+                           == DetWidth'(d);
         end
       end
     end
 
     shadow_stored = 1'b1;
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < Tracks; s++) begin
       if (u_match.u_one_to_one_check.owned_q[s]) begin
-        shadow_stored &= u_match.u_one_to_one_check.client_q[s] == 2'(s >> 1)
+        shadow_stored &= u_match.u_one_to_one_check.client_q[s] == ClientWidth'(s >> 1)
                       && u_match.u_one_to_one_check.det_q[s][9:2] == '0
                       && u_match.held_bits_q[s >> 1][u_match.u_one_to_one_check.det_q[s][1:0]]
-                      && holder_now[s >> 1][u_match.u_one_to_one_check.det_q[s][1:0]].slot == 9'(s);
+                      && holder_now[s >> 1][u_match.u_one_to_one_check.det_q[s][1:0]].slot
+                         == SlotWidth'(s);
       end
     end
   end
