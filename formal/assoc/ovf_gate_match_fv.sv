@@ -5,21 +5,21 @@ module ovf_gate_match_fv
 #(
   parameter int unsigned Clients = 2
 ) (
-  input logic                               clk_i,
-  input logic                               rst_ni,
-  input logic [                Clients-1:0] client_clear_i,
-  input logic [                Clients-1:0] pass_start_i,
-  input logic [              2*Clients-1:0] slot_valid_i,
-  input logic                               start_i,
-  input logic [        $clog2(Clients)-1:0] client_i,
-  input logic                               slot_reset_i,
-  input logic [    $clog2(2*Clients)-1:0]   slot_reset_slot_i,
-  input logic                               list_ready_i,
-  input logic [    $clog2(2*Clients)-1:0]   list_slot_i,
-  input logic                               list_filled_i,
-  input ovf_list_word_t                     list_data_i,
-  input logic                               birth_i,
-  input logic [        $clog2(Clients)-1:0] birth_client_i
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic [          Clients-1:0] client_clear_i,
+  input logic [          Clients-1:0] pass_start_i,
+  input logic [        2*Clients-1:0] slot_valid_i,
+  input logic                         start_i,
+  input logic [  $clog2(Clients)-1:0] client_i,
+  input logic                         slot_reset_i,
+  input logic [$clog2(2*Clients)-1:0] slot_reset_slot_i,
+  input logic                         list_ready_i,
+  input logic [$clog2(2*Clients)-1:0] list_slot_i,
+  input logic                         list_filled_i,
+  input ovf_list_word_t               list_data_i,
+  input logic                         birth_i,
+  input logic [  $clog2(Clients)-1:0] birth_client_i
 );
 
   localparam int unsigned Tracks     = 2 * Clients;
