@@ -107,11 +107,18 @@ Not yet done
 Verification gaps
 -----------------
 
-* The association one-to-one proof (``make prove-assoc``) assumes that no
-  client's pass start or soft reset falls inside an ASSOC step of another
-  client. The RTL allows that overlap. The top-level suites run clients side
-  by side with soft resets (``make test-assoc``, ``make test-resets``), but
-  nothing counts whether such an overlap occurred in them.
+* The association one-to-one proofs (``make prove-assoc`` and
+  ``prove-assoc4``) let another client start a pass or be cleared in any
+  cycle of an ASSOC step, and assume this only of the step's own client,
+  whose frame control does both between its steps. They run at two and at
+  four clients with fixed partitions of two slots each, four stored
+  detections and candidate distances below 8 (raw binary32 bits), so they
+  say nothing about larger partitions or detection counts, or about a
+  partition commit.
+* The scene ``assoc_four`` of ``make test-assoc`` places its soft reset by a
+  fixed wait, tuned so that an ASSOC step of another client runs while the
+  reset client's frame ends. It fails when a change of step timing moves the
+  reset out of that window, and the wait must then be tuned again.
 * A partition fault in mid-LOAD, and a refused read of a queued frame's list,
   cannot be provoked at the top level, because CHECK tests every address
   against the window before a burst is issued. Both are covered by the frame

@@ -131,6 +131,12 @@ Features
        and faulting clients
      - ``test-multi`` ``iso_equal``, ``iso_wide``
      -
+   * - Four clients matching full candidate lists at once, one of them
+       soft-reset while the others run ASSOC steps: every client
+       bit-identical to its run alone (charge included), the model, the
+       completion bound
+     - ``test-assoc`` ``assoc_four``
+     -
    * - Completion bound
      - ``test-bound`` on the logs of ``test-multi``; ``formal``
        (scheduler, bounded)
@@ -162,7 +168,8 @@ Invariants
    * - Association is one-to-one
      - record checker against the model in ``test-e2e``; ``tb_gate`` with
        the one-to-one checker bound in; ``formal`` (matching unit at two
-       clients of two slots and four detections, unbounded by k-induction)
+       and at four clients of two slots each and four detections, unbounded
+       by k-induction)
      - association cover points
    * - Every accepted job completes or reports an error within the bound
      - ``test-bound``; ``formal`` (scheduler, bounded)
