@@ -19,6 +19,11 @@ module ovf_axi_rd
   output logic         [ClientWidth-1:0] chk_client_o,
   output logic         [  AddrWidth-1:0] chk_addr_o,
   output logic         [  AddrWidth-1:0] chk_last_o,
+  output logic                           chk_load_o,
+  output logic                           chk_next_valid_o,
+  output logic         [ClientWidth-1:0] chk_next_client_o,
+  output logic         [  AddrWidth-1:0] chk_next_addr_o,
+  output logic         [  AddrWidth-1:0] chk_next_last_o,
   input  logic                           chk_ok_i,
   output logic                           ar_valid_o,
   output logic         [ClientWidth-1:0] ar_client_o,
@@ -194,6 +199,14 @@ module ovf_axi_rd
   assign chk_client_o = ClientWidth'(slot_client_q);
   assign chk_addr_o   = slot_addr_q;
   assign chk_last_o   = slot_last_q;
+
+  // The guard keeps its own copy of the slot, loaded from these, so that
+  // its answer leaves from flops and not from our slot outputs.
+  assign chk_load_o        = slot_free;
+  assign chk_next_valid_o  = take;
+  assign chk_next_client_o = ClientWidth'(arb_index);
+  assign chk_next_addr_o   = part_addr[arb_index];
+  assign chk_next_last_o   = part_last[arb_index];
 
   // AR REGISTER
   index_t                 ar_client_q;

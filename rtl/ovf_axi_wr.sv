@@ -22,6 +22,11 @@ module ovf_axi_wr
   output logic         [ClientWidth-1:0] chk_client_o,
   output logic         [  AddrWidth-1:0] chk_addr_o,
   output logic         [  AddrWidth-1:0] chk_last_o,
+  output logic                           chk_load_o,
+  output logic                           chk_next_valid_o,
+  output logic         [ClientWidth-1:0] chk_next_client_o,
+  output logic         [  AddrWidth-1:0] chk_next_addr_o,
+  output logic         [  AddrWidth-1:0] chk_next_last_o,
   input  logic                           chk_ok_i,
   output logic                           aw_valid_o,
   output logic         [ClientWidth-1:0] aw_client_o,
@@ -151,6 +156,14 @@ module ovf_axi_wr
   assign chk_client_o = ClientWidth'(slot_client_q);
   assign chk_addr_o   = slot_addr_q;
   assign chk_last_o   = slot_last_q;
+
+  // The guard keeps its own copy of the slot, loaded from these, so that
+  // its answer leaves from flops and not from our slot outputs.
+  assign chk_load_o        = slot_free;
+  assign chk_next_valid_o  = take;
+  assign chk_next_client_o = ClientWidth'(arb_index);
+  assign chk_next_addr_o   = wr_req_i[arb_index].addr;
+  assign chk_next_last_o   = req_last[arb_index];
 
   // AW REGISTER
   index_t                 aw_client_q;

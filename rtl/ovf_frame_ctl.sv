@@ -24,7 +24,8 @@ module ovf_frame_ctl
   input  logic soft_reset_i,
   output logic soft_reset_busy_o,
   output logic client_clear_o,
-  input  logic access_refused_i,  // track access or write refused by the guard
+  input  logic write_refused_i,   // write burst refused by the guard
+  input  logic track_fault_i,     // track access refused in the previous cycle
   input  logic read_refused_i,    // read burst refused by the guard
   output logic frame_busy_o,
   output logic has_work_o,
@@ -121,7 +122,7 @@ module ovf_frame_ctl
   f32_t                                 load_r_max_q;
   logic            [     AddrWidth-1:0] load_addr_q;
   logic            [ DetCountWidth-1:0] load_count_q;
-  logic                                 access_fault_q;
+  logic                                 write_fault_q;
   logic                                 read_fault_q;
   logic                                 next_load_start;
   logic                                 load_idle;
@@ -243,10 +244,10 @@ module ovf_frame_ctl
       load_r_max_q   <= '0;
       load_addr_q    <= '0;
       load_count_q   <= '0;
-      access_fault_q <= 1'b0;
+      write_fault_q  <= 1'b0;
       read_fault_q   <= 1'b0;
     end else begin
-      access_fault_q <= access_refused_i;
+      write_fault_q  <= write_refused_i;
       read_fault_q   <= read_refused_i;
       if (next_load_start) begin
         next_load_q  <= 1'b1;
@@ -406,7 +407,7 @@ module ovf_frame_ctl
     .reset_stop_o     (reset_stop),
     .run_release_o    (run_release),
     .soft_reset_busy_o(soft_reset_busy_o),
-    .part_fault_i     (access_fault_q),
+    .part_fault_i     (write_fault_q || track_fault_i),
     .desc_busy_i      (desc_busy),
     .load_busy_i      (load_busy),
     .rd_outstanding_i (rd_outstanding_i),

@@ -18,19 +18,17 @@ module ovf_part_guard
   output logic                             commit_clear_o,
   output ovf_partition_t                   commit_old_o,
   output ovf_partition_t                   commit_new_o,
-  input  logic                             trk_chk_valid_i,
-  input  logic           [ClientWidth-1:0] trk_chk_client_i,
-  input  logic           [  SlotWidth-1:0] trk_chk_slot_i,
-  output logic                             trk_chk_ok_o,
-  input  logic                             rd_chk_valid_i,
-  input  logic           [ClientWidth-1:0] rd_chk_client_i,
-  input  logic           [  AddrWidth-1:0] rd_chk_addr_i,
-  input  logic           [  AddrWidth-1:0] rd_chk_last_i,
+  input  logic                             rd_chk_load_i,
+  input  logic                             rd_chk_next_valid_i,
+  input  logic           [ClientWidth-1:0] rd_chk_next_client_i,
+  input  logic           [  AddrWidth-1:0] rd_chk_next_addr_i,
+  input  logic           [  AddrWidth-1:0] rd_chk_next_last_i,
   output logic                             rd_chk_ok_o,
-  input  logic                             wr_chk_valid_i,
-  input  logic           [ClientWidth-1:0] wr_chk_client_i,
-  input  logic           [  AddrWidth-1:0] wr_chk_addr_i,
-  input  logic           [  AddrWidth-1:0] wr_chk_last_i,
+  input  logic                             wr_chk_load_i,
+  input  logic                             wr_chk_next_valid_i,
+  input  logic           [ClientWidth-1:0] wr_chk_next_client_i,
+  input  logic           [  AddrWidth-1:0] wr_chk_next_addr_i,
+  input  logic           [  AddrWidth-1:0] wr_chk_next_last_i,
   output logic                             wr_chk_ok_o,
   output logic           [Cfg.Clients-1:0] fault_o
 );
@@ -156,39 +154,66 @@ module ovf_part_guard
                      && !client_busy_i[commit_index];
 
   // ACCESS CHECKS
-  logic [SlotWidth-1:0] trk_first;
-  logic [SlotWidth-1:0] trk_last;
-  window_addr_t         rd_base;
-  window_addr_t         rd_limit;
-  window_addr_t         wr_base;
-  window_addr_t         wr_limit;
+  // Each AXI check slot is mirrored here, loaded on the same condition as
+  // the slot of the AXI unit, so the answer is computed from our own flops.
+  typedef struct packed {
+    logic                   valid;
+    logic [ClientWidth-1:0] client;
+    logic [AddrWidth-1:0]   addr;
+    logic [AddrWidth-1:0]   last;
+  } slot_t;
 
-  assign trk_first = active_q[narrow(trk_chk_client_i)].first;
-  assign trk_last  = active_q[narrow(trk_chk_client_i)].last;
-  assign rd_base   = active_q[narrow(rd_chk_client_i)].base;
-  assign rd_limit  = active_q[narrow(rd_chk_client_i)].limit;
-  assign wr_base   = active_q[narrow(wr_chk_client_i)].base;
-  assign wr_limit  = active_q[narrow(wr_chk_client_i)].limit;
+  slot_t        rd_slot_q;
+  slot_t        wr_slot_q;
+  window_addr_t rd_base;
+  window_addr_t rd_limit;
+  window_addr_t wr_base;
+  window_addr_t wr_limit;
 
-  assign trk_chk_ok_o = built(trk_chk_client_i)
-                     && (trk_chk_slot_i >= trk_first)
-                     && (trk_chk_slot_i <= trk_last);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_slot_q <= '0;
+      wr_slot_q <= '0;
+    end else begin
+      if (rd_chk_load_i) begin
+        rd_slot_q.valid <= rd_chk_next_valid_i;
+        if (rd_chk_next_valid_i) begin
+          rd_slot_q.client <= rd_chk_next_client_i;
+          rd_slot_q.addr   <= rd_chk_next_addr_i;
+          rd_slot_q.last   <= rd_chk_next_last_i;
+        end
+      end
+      if (wr_chk_load_i) begin
+        wr_slot_q.valid <= wr_chk_next_valid_i;
+        if (wr_chk_next_valid_i) begin
+          wr_slot_q.client <= wr_chk_next_client_i;
+          wr_slot_q.addr   <= wr_chk_next_addr_i;
+          wr_slot_q.last   <= wr_chk_next_last_i;
+        end
+      end
+    end
+  end
 
-  assign rd_chk_ok_o = built(rd_chk_client_i)
-                    && window_valid_q[narrow(rd_chk_client_i)]
-                    && in_bounds(rd_chk_addr_i)
-                    && in_bounds(rd_chk_last_i)
-                    && (low(rd_chk_addr_i) <= low(rd_chk_last_i))
-                    && (low(rd_chk_addr_i) >= rd_base)
-                    && (low(rd_chk_last_i) <= rd_limit);
+  assign rd_base  = active_q[narrow(rd_slot_q.client)].base;
+  assign rd_limit = active_q[narrow(rd_slot_q.client)].limit;
+  assign wr_base  = active_q[narrow(wr_slot_q.client)].base;
+  assign wr_limit = active_q[narrow(wr_slot_q.client)].limit;
 
-  assign wr_chk_ok_o = built(wr_chk_client_i)
-                    && window_valid_q[narrow(wr_chk_client_i)]
-                    && in_bounds(wr_chk_addr_i)
-                    && in_bounds(wr_chk_last_i)
-                    && (low(wr_chk_addr_i) <= low(wr_chk_last_i))
-                    && (low(wr_chk_addr_i) >= wr_base)
-                    && (low(wr_chk_last_i) <= wr_limit);
+  assign rd_chk_ok_o = built(rd_slot_q.client)
+                    && window_valid_q[narrow(rd_slot_q.client)]
+                    && in_bounds(rd_slot_q.addr)
+                    && in_bounds(rd_slot_q.last)
+                    && (low(rd_slot_q.addr) <= low(rd_slot_q.last))
+                    && (low(rd_slot_q.addr) >= rd_base)
+                    && (low(rd_slot_q.last) <= rd_limit);
+
+  assign wr_chk_ok_o = built(wr_slot_q.client)
+                    && window_valid_q[narrow(wr_slot_q.client)]
+                    && in_bounds(wr_slot_q.addr)
+                    && in_bounds(wr_slot_q.last)
+                    && (low(wr_slot_q.addr) <= low(wr_slot_q.last))
+                    && (low(wr_slot_q.addr) >= wr_base)
+                    && (low(wr_slot_q.last) <= wr_limit);
 
   // PARTITION REGISTERS
   // The reset window of base 0 and limit 0 grants nothing and takes no part
@@ -235,9 +260,8 @@ module ovf_part_guard
       fault_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Clients; c++) begin
-        fault_q[c] <= (trk_chk_valid_i && !trk_chk_ok_o && 32'(trk_chk_client_i) == c)
-                   || (rd_chk_valid_i && !rd_chk_ok_o && 32'(rd_chk_client_i) == c)
-                   || (wr_chk_valid_i && !wr_chk_ok_o && 32'(wr_chk_client_i) == c);
+        fault_q[c] <= (rd_slot_q.valid && !rd_chk_ok_o && 32'(rd_slot_q.client) == c)
+                   || (wr_slot_q.valid && !wr_chk_ok_o && 32'(wr_slot_q.client) == c);
       end
     end
   end
@@ -251,20 +275,16 @@ module ovf_part_guard
   default disable iff (!rst_ni);
 
   // Granted accesses at full address width
-  a_trk_granted_inside :
-  assert property (trk_chk_ok_o |-> built(trk_chk_client_i)
-                   && trk_chk_slot_i >= active_o[narrow(trk_chk_client_i)].first
-                   && trk_chk_slot_i <= active_o[narrow(trk_chk_client_i)].last);
   a_rd_granted_inside :
-  assert property (rd_chk_ok_o |-> built(rd_chk_client_i)
-                   && rd_chk_addr_i >= active_o[narrow(rd_chk_client_i)].base
-                   && rd_chk_addr_i <= rd_chk_last_i
-                   && rd_chk_last_i <= active_o[narrow(rd_chk_client_i)].limit);
+  assert property (rd_chk_ok_o |-> built(rd_slot_q.client)
+                   && rd_slot_q.addr >= active_o[narrow(rd_slot_q.client)].base
+                   && rd_slot_q.addr <= rd_slot_q.last
+                   && rd_slot_q.last <= active_o[narrow(rd_slot_q.client)].limit);
   a_wr_granted_inside :
-  assert property (wr_chk_ok_o |-> built(wr_chk_client_i)
-                   && wr_chk_addr_i >= active_o[narrow(wr_chk_client_i)].base
-                   && wr_chk_addr_i <= wr_chk_last_i
-                   && wr_chk_last_i <= active_o[narrow(wr_chk_client_i)].limit);
+  assert property (wr_chk_ok_o |-> built(wr_slot_q.client)
+                   && wr_slot_q.addr >= active_o[narrow(wr_slot_q.client)].base
+                   && wr_slot_q.addr <= wr_slot_q.last
+                   && wr_slot_q.last <= active_o[narrow(wr_slot_q.client)].limit);
   a_commit_idle_client :
   assert property (commit_valid_i && commit_ok_o |-> !client_busy_i[commit_index]);
   a_commit_clear :

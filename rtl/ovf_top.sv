@@ -33,6 +33,7 @@ module ovf_top
   ovf_partition_t             commit_old;
   ovf_partition_t             commit_new;
   logic [Clients-1:0]         part_fault;
+  logic [Clients-1:0]         guard_fault;
 
   // CLIENT CONTROL AND QUEUES
   logic [Clients-1:0]         client_enable;
@@ -101,19 +102,26 @@ module ovf_top
   logic [Clients-1:0]         wr_outstanding;
 
   // GUARD CHECKS
-  logic                       trk_chk_valid;
-  logic [ClientWidth-1:0]     trk_chk_client;
-  logic [SlotWidth-1:0]       trk_chk_slot;
-  logic                       trk_chk_ok;
+  logic [Clients-1:0]         trk_fault;
   logic                       rd_chk_valid;
   logic [ClientWidth-1:0]     rd_chk_client;
   logic [AddrWidth-1:0]       rd_chk_addr;
   logic [AddrWidth-1:0]       rd_chk_last;
+  logic                       rd_chk_load;
+  logic                       rd_chk_next_valid;
+  logic [ClientWidth-1:0]     rd_chk_next_client;
+  logic [AddrWidth-1:0]       rd_chk_next_addr;
+  logic [AddrWidth-1:0]       rd_chk_next_last;
   logic                       rd_chk_ok;
   logic                       wr_chk_valid;
   logic [ClientWidth-1:0]     wr_chk_client;
   logic [AddrWidth-1:0]       wr_chk_addr;
   logic [AddrWidth-1:0]       wr_chk_last;
+  logic                       wr_chk_load;
+  logic                       wr_chk_next_valid;
+  logic [ClientWidth-1:0]     wr_chk_next_client;
+  logic [AddrWidth-1:0]       wr_chk_next_addr;
+  logic [AddrWidth-1:0]       wr_chk_next_last;
   logic                       wr_chk_ok;
 
   // DETECTION LOAD AND STORE
@@ -131,7 +139,7 @@ module ovf_top
   ovf_buffer_t                load_beat_buffer [Clients];
   ovf_buffer_t                run_buffer [Clients];
   logic [Clients-1:0]         read_refused;
-  logic [Clients-1:0]         access_refused;
+  logic [Clients-1:0]         write_refused;
   f32_t                       fences [Clients][FencesPerClient];
   logic [Clients-1:0]         mark_rd_en;
   logic [FenceIndexWidth-1:0] mark_block;
@@ -281,7 +289,8 @@ module ovf_top
       .soft_reset_i       (soft_reset[c]),
       .soft_reset_busy_o  (soft_reset_busy[c]),
       .client_clear_o     (client_clear[c]),
-      .access_refused_i   (access_refused[c]),
+      .write_refused_i    (write_refused[c]),
+      .track_fault_i      (trk_fault[c]),
       .read_refused_i     (read_refused[c]),
       .frame_busy_o       (frame_busy[c]),
       .has_work_o         (has_work[c]),
@@ -366,8 +375,7 @@ module ovf_top
     // Guard refusals by kind, so that a refused read is charged to the frame
     // whose list it belongs to
     assign read_refused[c]   = rd_chk_valid && !rd_chk_ok && rd_chk_client == ClientWidth'(c);
-    assign access_refused[c] = (trk_chk_valid && !trk_chk_ok && trk_chk_client == ClientWidth'(c))
-                             || (wr_chk_valid && !wr_chk_ok && wr_chk_client == ClientWidth'(c));
+    assign write_refused[c]  = wr_chk_valid && !wr_chk_ok && wr_chk_client == ClientWidth'(c);
 
     // Any frame, queued descriptor or transfer keeps the partition locked
     assign client_busy[c] = client_enable[c] | frame_busy[c] | desc_valid[c]
@@ -402,11 +410,21 @@ module ovf_top
     .rd_chk_client_o  (rd_chk_client),
     .rd_chk_addr_o    (rd_chk_addr),
     .rd_chk_last_o    (rd_chk_last),
+    .rd_chk_load_o    (rd_chk_load),
+    .rd_chk_next_valid_o (rd_chk_next_valid),
+    .rd_chk_next_client_o (rd_chk_next_client),
+    .rd_chk_next_addr_o (rd_chk_next_addr),
+    .rd_chk_next_last_o (rd_chk_next_last),
     .rd_chk_ok_i      (rd_chk_ok),
     .wr_chk_valid_o   (wr_chk_valid),
     .wr_chk_client_o  (wr_chk_client),
     .wr_chk_addr_o    (wr_chk_addr),
     .wr_chk_last_o    (wr_chk_last),
+    .wr_chk_load_o    (wr_chk_load),
+    .wr_chk_next_valid_o (wr_chk_next_valid),
+    .wr_chk_next_client_o (wr_chk_next_client),
+    .wr_chk_next_addr_o (wr_chk_next_addr),
+    .wr_chk_next_last_o (wr_chk_next_last),
     .wr_chk_ok_i      (wr_chk_ok)
   );
 
@@ -425,22 +443,23 @@ module ovf_top
     .commit_clear_o   (commit_clear),
     .commit_old_o     (commit_old),
     .commit_new_o     (commit_new),
-    .trk_chk_valid_i  (trk_chk_valid),
-    .trk_chk_client_i (trk_chk_client),
-    .trk_chk_slot_i   (trk_chk_slot),
-    .trk_chk_ok_o     (trk_chk_ok),
-    .rd_chk_valid_i   (rd_chk_valid),
-    .rd_chk_client_i  (rd_chk_client),
-    .rd_chk_addr_i    (rd_chk_addr),
-    .rd_chk_last_i    (rd_chk_last),
+    .rd_chk_load_i    (rd_chk_load),
+    .rd_chk_next_valid_i (rd_chk_next_valid),
+    .rd_chk_next_client_i (rd_chk_next_client),
+    .rd_chk_next_addr_i (rd_chk_next_addr),
+    .rd_chk_next_last_i (rd_chk_next_last),
     .rd_chk_ok_o      (rd_chk_ok),
-    .wr_chk_valid_i   (wr_chk_valid),
-    .wr_chk_client_i  (wr_chk_client),
-    .wr_chk_addr_i    (wr_chk_addr),
-    .wr_chk_last_i    (wr_chk_last),
+    .wr_chk_load_i    (wr_chk_load),
+    .wr_chk_next_valid_i (wr_chk_next_valid),
+    .wr_chk_next_client_i (wr_chk_next_client),
+    .wr_chk_next_addr_i (wr_chk_next_addr),
+    .wr_chk_next_last_i (wr_chk_next_last),
     .wr_chk_ok_o      (wr_chk_ok),
-    .fault_o          (part_fault)
+    .fault_o          (guard_fault)
   );
+
+  // Track accesses are checked in the track manager
+  assign part_fault = guard_fault | trk_fault;
 
   // SCHEDULER
   ovf_sched #(
@@ -609,10 +628,7 @@ module ovf_top
     .gate_ready_o     (gate_trk_ready),
     .gate_rvalid_o    (trk_rvalid_gate),
     .rdata_o          (trk_rdata),
-    .chk_valid_o      (trk_chk_valid),
-    .chk_client_o     (trk_chk_client),
-    .chk_slot_o       (trk_chk_slot),
-    .chk_ok_i         (trk_chk_ok),
+    .chk_fault_o      (trk_fault),
     .fin_valid_i      (fin_valid),
     .fin_req_i        (fin_req),
     .fin_done_o       (fin_done),
@@ -647,6 +663,22 @@ module ovf_top
                                          $rose(fin_valid) |-> !fin_drain);
   a_engine_port_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        eng_trk_valid |-> eng_trk_ready);
+
+  // The guard's copies of the AXI check slots follow the slots
+  a_rd_slot_copy: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   rd_chk_valid |-> u_part_guard.rd_slot_q.valid
+                                   && u_part_guard.rd_slot_q.client == rd_chk_client
+                                   && u_part_guard.rd_slot_q.addr == rd_chk_addr
+                                   && u_part_guard.rd_slot_q.last == rd_chk_last);
+  a_wr_slot_copy: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   wr_chk_valid |-> u_part_guard.wr_slot_q.valid
+                                   && u_part_guard.wr_slot_q.client == wr_chk_client
+                                   && u_part_guard.wr_slot_q.addr == wr_chk_addr
+                                   && u_part_guard.wr_slot_q.last == wr_chk_last);
+  a_rd_slot_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   u_part_guard.rd_slot_q.valid == rd_chk_valid);
+  a_wr_slot_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   u_part_guard.wr_slot_q.valid == wr_chk_valid);
 `endif
 
 endmodule

@@ -27,10 +27,7 @@ module ovf_track_mgr
   output logic                         gate_ready_o,
   output logic                         gate_rvalid_o,
   output logic     [TrackRowWidth-1:0] rdata_o,
-  output logic                         chk_valid_o,
-  output logic       [ClientWidth-1:0] chk_client_o,
-  output logic         [SlotWidth-1:0] chk_slot_o,
-  input  logic                         chk_ok_i,
+  output logic         [Cfg.Clients-1:0] chk_fault_o,
   input  logic                         fin_valid_i,
   input  ovf_finish_req_t              fin_req_i,
   output logic                         fin_done_o,
@@ -131,10 +128,33 @@ module ovf_track_mgr
     end
   end
 
-  // Every access is checked before it reaches the memory
-  assign chk_valid_o  = grant_eng || grant_gate || grant_own;
-  assign chk_client_o = grant_req.client;
-  assign chk_slot_o   = grant_req.slot;
+  // PARTITION CHECK
+  // Every access is checked before it reaches the memory. The check is made
+  // here against the guard's registered partitions, the same rule as the
+  // guard applies to AXI accesses, so the request does not leave the unit
+  // and come back within the cycle. Refusals are reported a cycle later.
+  logic                   chk_valid;
+  logic                   chk_ok;
+  logic [ClientBits-1:0]  chk_index;
+  logic [Clients-1:0]     chk_fault_q;
+
+  assign chk_valid = grant_eng || grant_gate || grant_own;
+  assign chk_index = ClientBits'(grant_req.client);
+  assign chk_ok    = (32'(grant_req.client) < Clients)
+                  && (grant_req.slot >= partition_i[chk_index].first)
+                  && (grant_req.slot <= partition_i[chk_index].last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_fault_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clients; c++) begin
+        chk_fault_q[c] <= chk_valid && !chk_ok && 32'(grant_req.client) == c;
+      end
+    end
+  end
+
+  assign chk_fault_o = chk_fault_q;
 
   // TRACK MEMORY
   // A read goes to the macro in the cycle of its grant and its data is
@@ -163,8 +183,8 @@ module ovf_track_mgr
   logic [TrackRowWidth-1:0] grant_mask;
   logic                     wbuf_hit;
 
-  assign grant_read  = chk_valid_o && !grant_req.write;
-  assign grant_write = chk_valid_o && grant_req.write && chk_ok_i;
+  assign grant_read  = chk_valid && !grant_req.write;
+  assign grant_write = chk_valid && grant_req.write && chk_ok;
   assign grant_addr  = RowBits'({grant_req.slot, grant_req.row});
   assign wbuf_hit    = wbuf_valid_q && wbuf_addr_q == grant_addr;
   for (genvar w = 0; w < RowWidth; w++) begin : g_mask
@@ -181,7 +201,7 @@ module ovf_track_mgr
     end
   end
 
-  assign ram_req  = grant_read ? chk_ok_i : wbuf_valid_q;
+  assign ram_req  = grant_read ? chk_ok : wbuf_valid_q;
   assign ram_addr = grant_read ? grant_addr : wbuf_addr_q;
 
   ovf_sram_1p #(
@@ -233,7 +253,7 @@ module ovf_track_mgr
       ret_source_q <= FromEngine;
     end else begin
       acc_read_q   <= grant_read;
-      acc_ok_q     <= chk_ok_i;
+      acc_ok_q     <= chk_ok;
       acc_source_q <= grant_source;
       ret_valid_q  <= acc_read_q;
       ret_source_q <= acc_source_q;
@@ -513,6 +533,11 @@ module ovf_track_mgr
                                          |-> part_mask_q[req_client][req_slot]);
   a_one_port_grant: assert property ($onehot0({grant_eng, grant_gate, grant_own}));
 
+  // Granted accesses lie inside the partition of their client
+  a_granted_inside: assert property (chk_valid && chk_ok |-> 32'(grant_req.client) < Clients
+    && grant_req.slot >= partition_i[grant_client].first
+    && grant_req.slot <= partition_i[grant_client].last);
+
   // No track write lands outside the partition of its client
   a_write_in_partition: assert property (grant_write
                                          |-> part_mask_q[grant_client][grant_slot]);
@@ -562,7 +587,7 @@ module ovf_track_mgr
     end
   end
 
-  a_read_after_birth: assert property (grant_read && chk_ok_i |-> written_q[grant_addr] == '1);
+  a_read_after_birth: assert property (grant_read && chk_ok |-> written_q[grant_addr] == '1);
 `endif
 
 endmodule

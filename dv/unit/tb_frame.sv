@@ -46,6 +46,8 @@ module tb_frame;
   logic                                soft_reset_busy;
   logic                                client_clear;
   logic                                access_refused;
+  logic                                refused_by_track;  // a refusal comes as a track fault
+  logic                                track_fault_q;
   logic                                read_refused;
   logic                                frame_busy;
   logic                                has_work;
@@ -113,7 +115,8 @@ module tb_frame;
     .soft_reset_i      (soft_reset),
     .soft_reset_busy_o (soft_reset_busy),
     .client_clear_o    (client_clear),
-    .access_refused_i  (access_refused),
+    .write_refused_i   (access_refused && !refused_by_track),
+    .track_fault_i     (track_fault_q),
     .read_refused_i    (read_refused),
     .frame_busy_o      (frame_busy),
     .has_work_o        (has_work),
@@ -168,6 +171,19 @@ module tb_frame;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // A refused track access reaches the frame control from the track
+  // manager's flop a cycle later, a refused write from the guard's answer.
+  // Both end in the same fault, and the refusals alternate between them.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refused_by_track <= 1'b0;
+      track_fault_q    <= 1'b0;
+    end else begin
+      refused_by_track <= !refused_by_track;
+      track_fault_q    <= access_refused && refused_by_track;
+    end
+  end
 
   int errors;
   int cycle = 0;

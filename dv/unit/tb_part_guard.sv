@@ -31,15 +31,13 @@ module tb_part_guard;
   logic                             commit_clear;
   ovf_partition_t                   commit_old;
   ovf_partition_t                   commit_new;
-  logic                             trk_chk_valid;
-  logic           [ClientWidth-1:0] trk_chk_client;
-  logic           [  SlotWidth-1:0] trk_chk_slot;
-  logic                             trk_chk_ok;
+  logic                             rd_chk_load;
   logic                             rd_chk_valid;
   logic           [ClientWidth-1:0] rd_chk_client;
   logic           [  AddrWidth-1:0] rd_chk_addr;
   logic           [  AddrWidth-1:0] rd_chk_last;
   logic                             rd_chk_ok;
+  logic                             wr_chk_load;
   logic                             wr_chk_valid;
   logic           [ClientWidth-1:0] wr_chk_client;
   logic           [  AddrWidth-1:0] wr_chk_addr;
@@ -50,32 +48,30 @@ module tb_part_guard;
   ovf_part_guard #(
     .Cfg(Cfg)
   ) u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .stage_i         (stage),
-    .client_busy_i   (client_busy),
-    .commit_valid_i  (commit_valid),
-    .commit_client_i (commit_client),
-    .commit_ok_o     (commit_ok),
-    .active_o        (active),
-    .commit_clear_o  (commit_clear),
-    .commit_old_o    (commit_old),
-    .commit_new_o    (commit_new),
-    .trk_chk_valid_i (trk_chk_valid),
-    .trk_chk_client_i(trk_chk_client),
-    .trk_chk_slot_i  (trk_chk_slot),
-    .trk_chk_ok_o    (trk_chk_ok),
-    .rd_chk_valid_i  (rd_chk_valid),
-    .rd_chk_client_i (rd_chk_client),
-    .rd_chk_addr_i   (rd_chk_addr),
-    .rd_chk_last_i   (rd_chk_last),
-    .rd_chk_ok_o     (rd_chk_ok),
-    .wr_chk_valid_i  (wr_chk_valid),
-    .wr_chk_client_i (wr_chk_client),
-    .wr_chk_addr_i   (wr_chk_addr),
-    .wr_chk_last_i   (wr_chk_last),
-    .wr_chk_ok_o     (wr_chk_ok),
-    .fault_o         (fault)
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .stage_i             (stage),
+    .client_busy_i       (client_busy),
+    .commit_valid_i      (commit_valid),
+    .commit_client_i     (commit_client),
+    .commit_ok_o         (commit_ok),
+    .active_o            (active),
+    .commit_clear_o      (commit_clear),
+    .commit_old_o        (commit_old),
+    .commit_new_o        (commit_new),
+    .rd_chk_load_i       (rd_chk_load),
+    .rd_chk_next_valid_i (rd_chk_valid),
+    .rd_chk_next_client_i(rd_chk_client),
+    .rd_chk_next_addr_i  (rd_chk_addr),
+    .rd_chk_next_last_i  (rd_chk_last),
+    .rd_chk_ok_o         (rd_chk_ok),
+    .wr_chk_load_i       (wr_chk_load),
+    .wr_chk_next_valid_i (wr_chk_valid),
+    .wr_chk_next_client_i(wr_chk_client),
+    .wr_chk_next_addr_i  (wr_chk_addr),
+    .wr_chk_next_last_i  (wr_chk_last),
+    .wr_chk_ok_o         (wr_chk_ok),
+    .fault_o             (fault)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
@@ -128,10 +124,6 @@ module tb_part_guard;
     return 1'b1;
   endfunction
 
-  function automatic bit model_trk_ok(int c, int slot);
-    return c < ClientCount && slot >= int'(model_active[c].first) && slot <= int'(model_active[c].last);
-  endfunction
-
   function automatic bit model_addr_ok(int c, logic [63:0] first, logic [63:0] last);
     return c < ClientCount && model_window[c] && first <= last
         && first >= model_active[c].base && last <= model_active[c].limit;
@@ -146,6 +138,42 @@ module tb_part_guard;
       model_window[c] = 1'b0;
     end
   endfunction
+
+  // CHECK SLOTS
+  // The guard answers for the slot it loaded at the last edge with a load
+  // strobe, as the slot of the AXI unit does.
+  typedef struct {
+    bit          valid;
+    int          client;
+    logic [63:0] addr;
+    logic [63:0] last;
+  } slot_t;
+
+  slot_t model_rd_slot;
+  slot_t model_wr_slot;
+
+  function automatic void load_slot(ref slot_t slot, input logic load, logic valid,
+                                    logic [ClientWidth-1:0] client, logic [63:0] addr,
+                                    logic [63:0] last);
+    if (load) begin
+      slot.valid = valid;
+      if (valid) begin
+        slot.client = int'(client);
+        slot.addr   = addr;
+        slot.last   = last;
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_rd_slot = '{valid: 1'b0, client: 0, addr: '0, last: '0};
+      model_wr_slot = '{valid: 1'b0, client: 0, addr: '0, last: '0};
+    end else begin
+      load_slot(model_rd_slot, rd_chk_load, rd_chk_valid, rd_chk_client, rd_chk_addr, rd_chk_last);
+      load_slot(model_wr_slot, wr_chk_load, wr_chk_valid, wr_chk_client, wr_chk_addr, wr_chk_last);
+    end
+  end
 
   // DRIVERS
   // Inputs change after the falling edge, outputs are compared just before
@@ -164,10 +192,11 @@ module tb_part_guard;
   end
 
   task automatic idle_inputs();
-    commit_valid  = 1'b0;
-    trk_chk_valid = 1'b0;
-    rd_chk_valid  = 1'b0;
-    wr_chk_valid  = 1'b0;
+    commit_valid = 1'b0;
+    rd_chk_load  = 1'b1;
+    rd_chk_valid = 1'b0;
+    wr_chk_load  = 1'b1;
+    wr_chk_valid = 1'b0;
   endtask
 
   // One commit attempt, checked against the model
@@ -214,38 +243,55 @@ module tb_part_guard;
     stage[c].limit = limit;
   endfunction
 
-  // One cycle of access checks, each compared with the model
+  // Access checks loaded into the slots, answered in the next cycle and
+  // compared with the model. A slot is sometimes held for a second answer,
+  // with other values on its inputs.
   task automatic random_checks();
-    int tc = $urandom_range(3);
-    int rc = $urandom_range(3);
-    int wc = $urandom_range(3);
-    bit exp_trk;
+    int  rc = $urandom_range(3);
+    int  wc = $urandom_range(3);
+    bit  hold = ($urandom_range(3) == 0);
+    @(negedge clk);
+    rd_chk_load   = 1'($urandom_range(7) != 0);
+    rd_chk_valid  = 1'($urandom_range(1));
+    rd_chk_client = ClientWidth'(rc);
+    rd_chk_addr   = random_addr(rc);
+    rd_chk_last   = rd_chk_addr + 64'($urandom_range(200)) - 64'($urandom_range(1) * 8);
+    wr_chk_load   = 1'($urandom_range(7) != 0);
+    wr_chk_valid  = 1'($urandom_range(1));
+    wr_chk_client = ClientWidth'(wc);
+    wr_chk_addr   = random_addr(wc);
+    wr_chk_last   = wr_chk_addr + 64'($urandom_range(200));
+    @(negedge clk);
+    if (hold) begin
+      rd_chk_load   = 1'b0;
+      wr_chk_load   = 1'b0;
+      rd_chk_valid  = 1'($urandom_range(1));
+      rd_chk_client = ClientWidth'($urandom_range(3));
+      rd_chk_addr   = random_addr(rc);
+      wr_chk_valid  = 1'($urandom_range(1));
+      wr_chk_client = ClientWidth'($urandom_range(3));
+      wr_chk_addr   = random_addr(wc);
+      #1;
+      check_slots();
+      @(negedge clk);
+    end
+    #1;
+    check_slots();
+    idle_inputs();
+  endtask
+
+  task automatic check_slots();
     bit exp_rd;
     bit exp_wr;
-    @(negedge clk);
-    trk_chk_valid  = 1'($urandom_range(1));
-    trk_chk_client = ClientWidth'(tc);
-    trk_chk_slot   = SlotWidth'($urandom_range(TrackCount + 3));
-    rd_chk_valid   = 1'($urandom_range(1));
-    rd_chk_client  = ClientWidth'(rc);
-    rd_chk_addr    = random_addr(rc);
-    rd_chk_last    = rd_chk_addr + 64'($urandom_range(200)) - 64'($urandom_range(1) * 8);
-    wr_chk_valid   = 1'($urandom_range(1));
-    wr_chk_client  = ClientWidth'(wc);
-    wr_chk_addr    = random_addr(wc);
-    wr_chk_last    = wr_chk_addr + 64'($urandom_range(200));
-    #1;
-    exp_trk = model_trk_ok(tc, int'(trk_chk_slot));
-    exp_rd  = model_addr_ok(rc, rd_chk_addr, rd_chk_last);
-    exp_wr  = model_addr_ok(wc, wr_chk_addr, wr_chk_last);
-    if (trk_chk_ok != exp_trk)
-      fail($sformatf("track check of client %0d slot %0d", tc, trk_chk_slot));
-    if (rd_chk_ok != exp_rd) fail($sformatf("read check of client %0d at %h", rc, rd_chk_addr));
-    if (wr_chk_ok != exp_wr) fail($sformatf("write check of client %0d at %h", wc, wr_chk_addr));
+    exp_rd = model_addr_ok(model_rd_slot.client, model_rd_slot.addr, model_rd_slot.last);
+    exp_wr = model_addr_ok(model_wr_slot.client, model_wr_slot.addr, model_wr_slot.last);
+    if (rd_chk_ok != exp_rd)
+      fail($sformatf("read check of client %0d at %h", model_rd_slot.client, model_rd_slot.addr));
+    if (wr_chk_ok != exp_wr)
+      fail($sformatf("write check of client %0d at %h", model_wr_slot.client, model_wr_slot.addr));
     for (int c = 0; c < ClientCount; c++) begin
-      faults_expected[c] += int'((trk_chk_valid && !exp_trk && tc == c)
-                                 || (rd_chk_valid && !exp_rd && rc == c)
-                                 || (wr_chk_valid && !exp_wr && wc == c));
+      faults_expected[c] += int'((model_rd_slot.valid && !exp_rd && model_rd_slot.client == c)
+                                 || (model_wr_slot.valid && !exp_wr && model_wr_slot.client == c));
     end
   endtask
 
@@ -276,8 +322,6 @@ module tb_part_guard;
     idle_inputs();
     client_busy = '0;
     commit_client = '0;
-    trk_chk_client = '0;
-    trk_chk_slot = '0;
     rd_chk_client = '0;
     rd_chk_addr = '0;
     rd_chk_last = '0;
@@ -302,11 +346,12 @@ module tb_part_guard;
     rd_chk_client = 1;
     rd_chk_addr   = 64'h0;
     rd_chk_last   = 64'h0;
+    @(negedge clk);
+    idle_inputs();
     #1;
     if (rd_chk_ok) fail("reset window grants an access");
     faults_expected[1]++;
     @(negedge clk);
-    idle_inputs();
     @(negedge clk);
     if (faults_seen[1] != 1) fail("no fault pulse for a refused read");
 
@@ -349,14 +394,11 @@ module tb_part_guard;
     wr_chk_client = 0;
     wr_chk_addr = 64'h1_0000;
     wr_chk_last = 64'h1_0008;
-    trk_chk_valid = 1'b1;
-    trk_chk_client = 0;
-    trk_chk_slot = 0;
-    #1;
-    if (!rd_chk_ok || wr_chk_ok || !trk_chk_ok) fail("window edge checks");
-    faults_expected[0]++;
     @(negedge clk);
     idle_inputs();
+    #1;
+    if (!rd_chk_ok || wr_chk_ok) fail("window edge checks");
+    faults_expected[0]++;
 
     // Random commits and checks
     for (int round = 0; round < RandomRounds; round++) begin

@@ -55,10 +55,7 @@ module tb_track #(
   logic                     gate_ready;
   logic                     gate_rvalid;
   logic [TrackRowWidth-1:0] rdata;
-  logic                     chk_valid;
-  logic [ClientWidth-1:0]   chk_client;
-  logic [SlotWidth-1:0]     chk_slot;
-  logic                     chk_ok;
+  logic [Clients-1:0]       chk_fault;
   logic                     fin_valid;
   ovf_finish_req_t          fin_req;
   logic                     fin_done;
@@ -105,10 +102,7 @@ module tb_track #(
     .gate_ready_o    (gate_ready),
     .gate_rvalid_o   (gate_rvalid),
     .rdata_o         (rdata),
-    .chk_valid_o     (chk_valid),
-    .chk_client_o    (chk_client),
-    .chk_slot_o      (chk_slot),
-    .chk_ok_i        (chk_ok),
+    .chk_fault_o     (chk_fault),
     .fin_valid_i     (fin_valid),
     .fin_req_i       (fin_req),
     .fin_done_o      (fin_done),
@@ -146,8 +140,27 @@ module tb_track #(
     end
   end
 
-  // GUARD STAND-IN
-  assign chk_ok = (chk_slot >= partition[chk_client].first) && (chk_slot <= partition[chk_client].last);
+  // PARTITION CHECK
+  // Every granted engine or gate access outside its partition is reported
+  // as a fault of its client in the next cycle.
+  logic [Clients-1:0] fault_expect_q;
+
+  function automatic bit outside(ovf_trk_req_t req);
+    return req.slot < partition[req.client].first || req.slot > partition[req.client].last;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_expect_q <= '0;
+    end else begin
+      check(chk_fault == fault_expect_q, "track access fault");
+      for (int c = 0; c < Clients; c++) begin
+        fault_expect_q[c] <= (eng_valid && eng_ready && 32'(eng_req.client) == c && outside(eng_req))
+                          || (gate_valid && gate_ready && 32'(gate_req.client) == c
+                              && outside(gate_req));
+      end
+    end
+  end
 
   // AXI WRITE MODEL
   // One burst at a time per client, in order, with random stalls.
@@ -422,13 +435,6 @@ module tb_track #(
       check(gate_ready == (!eng_valid && !finish_holds(gate_req)),
             $sformatf("gate ready %0d with engine valid %0d", gate_ready, eng_valid));
       if (!eng_ready) eng_holds++;
-      if (eng_valid && eng_ready) begin
-        check(chk_valid && chk_client == eng_req.client && chk_slot == eng_req.slot,
-              "guard check of the engine access");
-      end else if (gate_valid) begin
-        check(chk_valid && chk_client == gate_req.client && chk_slot == gate_req.slot,
-              "guard check of the gate access");
-      end
       if (eng_valid && gate_valid) port_conflicts++;
       if (eng_valid && eng_ready) model_access(eng_req, eng_expect);
       if (gate_valid && gate_ready) begin

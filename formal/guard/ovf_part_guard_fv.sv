@@ -8,17 +8,16 @@ module ovf_part_guard_fv
   input logic           [            3:0] client_busy_i,
   input logic                             commit_valid_i,
   input logic           [ClientWidth-1:0] commit_client_i,
-  input logic                             trk_chk_valid_i,
-  input logic           [ClientWidth-1:0] trk_chk_client_i,
-  input logic           [  SlotWidth-1:0] trk_chk_slot_i,
-  input logic                             rd_chk_valid_i,
-  input logic           [ClientWidth-1:0] rd_chk_client_i,
-  input logic           [  AddrWidth-1:0] rd_chk_addr_i,
-  input logic           [  AddrWidth-1:0] rd_chk_last_i,
-  input logic                             wr_chk_valid_i,
-  input logic           [ClientWidth-1:0] wr_chk_client_i,
-  input logic           [  AddrWidth-1:0] wr_chk_addr_i,
-  input logic           [  AddrWidth-1:0] wr_chk_last_i
+  input logic                             rd_chk_load_i,
+  input logic                             rd_chk_next_valid_i,
+  input logic           [ClientWidth-1:0] rd_chk_next_client_i,
+  input logic           [  AddrWidth-1:0] rd_chk_next_addr_i,
+  input logic           [  AddrWidth-1:0] rd_chk_next_last_i,
+  input logic                             wr_chk_load_i,
+  input logic                             wr_chk_next_valid_i,
+  input logic           [ClientWidth-1:0] wr_chk_next_client_i,
+  input logic           [  AddrWidth-1:0] wr_chk_next_addr_i,
+  input logic           [  AddrWidth-1:0] wr_chk_next_last_i
 );
 
   localparam ovf_cfg_t Cfg = '{
@@ -37,7 +36,6 @@ module ovf_part_guard_fv
   logic                 commit_clear;
   ovf_partition_t       commit_old;
   ovf_partition_t       commit_new;
-  logic                 trk_chk_ok;
   logic                 rd_chk_ok;
   logic                 wr_chk_ok;
   logic           [3:0] fault;
@@ -45,32 +43,30 @@ module ovf_part_guard_fv
   ovf_part_guard #(
     .Cfg(Cfg)
   ) u_guard (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .stage_i         (stage_i),
-    .client_busy_i   (client_busy_i),
-    .commit_valid_i  (commit_valid_i),
-    .commit_client_i (commit_client_i),
-    .commit_ok_o     (commit_ok),
-    .active_o        (active),
-    .commit_clear_o  (commit_clear),
-    .commit_old_o    (commit_old),
-    .commit_new_o    (commit_new),
-    .trk_chk_valid_i (trk_chk_valid_i),
-    .trk_chk_client_i(trk_chk_client_i),
-    .trk_chk_slot_i  (trk_chk_slot_i),
-    .trk_chk_ok_o    (trk_chk_ok),
-    .rd_chk_valid_i  (rd_chk_valid_i),
-    .rd_chk_client_i (rd_chk_client_i),
-    .rd_chk_addr_i   (rd_chk_addr_i),
-    .rd_chk_last_i   (rd_chk_last_i),
-    .rd_chk_ok_o     (rd_chk_ok),
-    .wr_chk_valid_i  (wr_chk_valid_i),
-    .wr_chk_client_i (wr_chk_client_i),
-    .wr_chk_addr_i   (wr_chk_addr_i),
-    .wr_chk_last_i   (wr_chk_last_i),
-    .wr_chk_ok_o     (wr_chk_ok),
-    .fault_o         (fault)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .stage_i             (stage_i),
+    .client_busy_i       (client_busy_i),
+    .commit_valid_i      (commit_valid_i),
+    .commit_client_i     (commit_client_i),
+    .commit_ok_o         (commit_ok),
+    .active_o            (active),
+    .commit_clear_o      (commit_clear),
+    .commit_old_o        (commit_old),
+    .commit_new_o        (commit_new),
+    .rd_chk_load_i       (rd_chk_load_i),
+    .rd_chk_next_valid_i (rd_chk_next_valid_i),
+    .rd_chk_next_client_i(rd_chk_next_client_i),
+    .rd_chk_next_addr_i  (rd_chk_next_addr_i),
+    .rd_chk_next_last_i  (rd_chk_next_last_i),
+    .rd_chk_ok_o         (rd_chk_ok),
+    .wr_chk_load_i       (wr_chk_load_i),
+    .wr_chk_next_valid_i (wr_chk_next_valid_i),
+    .wr_chk_next_client_i(wr_chk_next_client_i),
+    .wr_chk_next_addr_i  (wr_chk_next_addr_i),
+    .wr_chk_next_last_i  (wr_chk_next_last_i),
+    .wr_chk_ok_o         (wr_chk_ok),
+    .fault_o             (fault)
   );
 
   // RESET AT START
@@ -87,23 +83,34 @@ module ovf_part_guard_fv
   end
 
   // PROPERTIES
-  logic [3:0] window_valid;
+  // The checks answer for the slots held in the guard
+  logic [3:0]             window_valid;
+  logic [ClientWidth-1:0] rd_client;
+  logic [  AddrWidth-1:0] rd_addr;
+  logic [  AddrWidth-1:0] rd_last;
+  logic [ClientWidth-1:0] wr_client;
+  logic [  AddrWidth-1:0] wr_addr;
+  logic [  AddrWidth-1:0] wr_last;
 
   assign window_valid = u_guard.window_valid_q;
+  assign rd_client    = u_guard.rd_slot_q.client;
+  assign rd_addr      = u_guard.rd_slot_q.addr;
+  assign rd_last      = u_guard.rd_slot_q.last;
+  assign wr_client    = u_guard.wr_slot_q.client;
+  assign wr_addr      = u_guard.wr_slot_q.addr;
+  assign wr_last      = u_guard.wr_slot_q.last;
 
   always_comb begin
     if (rst_ni) begin
       // granted accesses lie inside the client's committed range
-      assert (!trk_chk_ok || (trk_chk_slot_i >= active[trk_chk_client_i].first
-                              && trk_chk_slot_i <= active[trk_chk_client_i].last));
-      assert (!rd_chk_ok || (window_valid[rd_chk_client_i]
-                             && rd_chk_addr_i >= active[rd_chk_client_i].base
-                             && rd_chk_addr_i <= rd_chk_last_i
-                             && rd_chk_last_i <= active[rd_chk_client_i].limit));
-      assert (!wr_chk_ok || (window_valid[wr_chk_client_i]
-                             && wr_chk_addr_i >= active[wr_chk_client_i].base
-                             && wr_chk_addr_i <= wr_chk_last_i
-                             && wr_chk_last_i <= active[wr_chk_client_i].limit));
+      assert (!rd_chk_ok || (window_valid[rd_client]
+                             && rd_addr >= active[rd_client].base
+                             && rd_addr <= rd_last
+                             && rd_last <= active[rd_client].limit));
+      assert (!wr_chk_ok || (window_valid[wr_client]
+                             && wr_addr >= active[wr_client].base
+                             && wr_addr <= wr_last
+                             && wr_last <= active[wr_client].limit));
 
       // a commit is accepted only for an idle client
       assert (!(commit_valid_i && commit_ok) || !client_busy_i[commit_client_i]);
