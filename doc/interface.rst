@@ -580,8 +580,10 @@ Partitions
 ----------
 
 Every track access carries its client and slot, and every AXI burst carries
-its client, first and last byte. The partition guard refuses an access that
-does not lie wholly inside the client's committed range. A refused access
+its client, first and last byte. An access that does not lie wholly inside
+the client's committed range is refused. The track manager checks each track
+access against the committed slot ranges held by the partition guard, and the
+guard checks each AXI burst against the committed window. A refused access
 never reaches the track memory or the bus. It sets FAULT[c] and ends the
 frame that made the access with PART_FAULT (see errors for a refused
 detection read). Other clients are not affected. The frame
