@@ -67,7 +67,7 @@ TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf tes
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.
 test:
-	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed,$(call tb_bin,$(b))) perf-tb
+	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed odd,$(call tb_bin,$(b))) perf-tb
 	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
 

@@ -25,7 +25,7 @@ $(MEAS_BUILD)/obj/Vovf_meas_tb: $(MEAS_RTL) dv/meas/ovf_meas_tb.sv
 lint-meas:
 	python3 scripts/meas_tables.py --check
 	python3 scripts/meas_ucode.py --check
-	verilator --lint-only -Wall --top-module ovf_meas $(MEAS_RTL)
+	verilator --lint-only -Wall --top-module ovf_meas rtl/ovf_lint.vlt $(MEAS_RTL)
 	slang --top ovf_meas $(MEAS_RTL)
 
 # Regenerates the committed tables and micro-program

@@ -11,11 +11,13 @@ TB_VARIANT        ?= default
 TB_PARAMS_default :=
 TB_PARAMS_min     := -GClients=1 -GTracks=64 -GDetections=256
 TB_PARAMS_mixed   := -GClients=4 -GTracks=64 -GDetections=256
+TB_PARAMS_odd     := -GClients=3 -GTracks=100 -GDetections=300
 
 # Seeds of the random initial state, one per build
 TB_SEED_default := 201
 TB_SEED_min     := 202
 TB_SEED_mixed   := 203
+TB_SEED_odd     := 204
 
 include dv/coverage/sim.mk
 

@@ -1,5 +1,5 @@
-# Scenarios of the smallest and the mixed build, and the completion bound
-# checked on the logs of the multi-client runs.
+# Scenarios of the smallest, the mixed and the odd-sized build, and the
+# completion bound checked on the logs of the multi-client runs.
 
 ENDS_BUILD ?= build/ends
 ENDS_JOBS  ?= 2
@@ -13,6 +13,7 @@ ENDS_DEFAULT_BIN := $(E2E_BUILD)/tb/obj/Vovf_tb_top
 ends-tb:
 	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(ENDS_BUILD) TB_VARIANT=min TB_JOBS=$(ENDS_JOBS)
 	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(ENDS_BUILD) TB_VARIANT=mixed TB_JOBS=$(ENDS_JOBS)
+	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(ENDS_BUILD) TB_VARIANT=odd TB_JOBS=$(ENDS_JOBS)
 	$(MAKE) -f dv/tb/tb.mk tb-build BUILD=$(E2E_BUILD) TB_JOBS=$(ENDS_JOBS)
 
 # The checker is first run on logs made from the float32 model.

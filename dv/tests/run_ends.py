@@ -383,7 +383,7 @@ def main(argv):
     ap = argparse.ArgumentParser(description="Scenarios of the parameter ends, and the "
                                              "completion bound of the Bounds section.")
     sub = ap.add_subparsers(dest="mode", required=True)
-    ends = sub.add_parser("ends", help="run the scenarios of the min and mixed builds")
+    ends = sub.add_parser("ends", help="run the scenarios of the min, mixed and odd builds")
     ends.add_argument("--build", default="build/ends")
     ends.add_argument("--jobs", type=int, default=2)
     ends.add_argument("--max-cycles", type=int, default=3_000_000)

@@ -10,12 +10,13 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "model"))
 import ovf_model as om  # noqa: E402
 import scenarios as sc  # noqa: E402
-from scenarios import ScenarioError, World, sort_dets  # noqa: E402
+from scenarios import ScenarioError, World, predicted, sort_dets  # noqa: E402
 
 # Builds at the ends of the parameter ranges, by testbench variant name
 BUILDS = {
     "min": om.Config(clients=1, tracks=64, detections=256),
     "mixed": om.Config(clients=4, tracks=64, detections=256),
+    "odd": om.Config(clients=3, tracks=100, detections=300),
     "default": om.Config(),
 }
 LANES = 8
@@ -101,6 +102,75 @@ def run_full(s, c, world, frames, total, clutter_range, dt=0.1, cap=None, short=
 def expect(cond, text):
     if not cond:
         raise ScenarioError(text)
+
+
+# WINDOWS OF THE ODD BUILD
+EDGE_RANGE = 0.6          # range residual of a passing detection, in window widths
+PASS_EXTRA = 0.1          # distance of a passing detection above its range term, in GAMMA
+FAIL_D2 = (2.5, 5.0)      # distances of the failing detections, in GAMMA
+FILL_GAP = 0.2            # clearance of filler detections from a window, in widths
+BELOW_GAP = (0.1, 0.02)   # band of the detections just below a window, in widths
+
+
+def window_det(h, S, y_range, d2):
+    """Detection with the given range residual and squared distance. The
+    other residuals start at their conditional mean and the radial velocity
+    takes the rest of the distance."""
+    base = y_range * S[:, 0] / S[0, 0]
+    step = np.array([0.0, 0.0, math.sqrt(S[2, 2])])
+    inv = np.linalg.inv(S)
+    a, b, c = step @ inv @ step, 2 * base @ inv @ step, base @ inv @ base - d2
+    t = (-b + math.sqrt(b * b - 4 * a * c)) / (2 * a)
+    y = base + t * step
+    return tuple(float(v) for v in h + y)
+
+
+def window_dets(h, S, gamma, width, count, passing, rng):
+    """count detections inside the range window, in range order. Only the
+    first or the last one passes the gate."""
+    inner = np.sort(rng.uniform(-0.5, 0.5, count - 1)) * width
+    ranges = list(inner)
+    if passing == "first":
+        ranges.insert(0, -EDGE_RANGE * width)
+    else:
+        ranges.append(EDGE_RANGE * width)
+    edge = 0 if passing == "first" else count - 1
+    dets = []
+    for k, y_range in enumerate(ranges):
+        d2 = ((y_range / width) ** 2 + PASS_EXTRA) * gamma if k == edge \
+            else rng.uniform(*FAIL_D2) * gamma
+        dets.append(window_det(h, S, y_range, d2))
+    return dets
+
+
+def filler(lo, hi, count, rng):
+    ranges = np.linspace(lo, hi, count + 2)[1:-1]
+    return [(float(r), rng.uniform(-1.3, 1.3), rng.uniform(-5, 5)) for r in ranges]
+
+
+def window_list(s, c, dt, total, plan, rng):
+    """A list of total detections that puts the window of each track of the
+    client at a given list position. plan holds per track in slot order
+    (start, below, inside, passing): the list index of the first detection
+    inside the window, how many detections lie just below it, how many lie
+    inside and which of them passes. The rest lie between the windows."""
+    gamma = om.f32(s.model.params[c][4])
+    dets = []
+    last = 2.0
+    for slot, (start, below, inside, passing) in zip(sorted(s.model.tracks[c].tracks), plan):
+        h, S = predicted(s, c, slot, dt)
+        width = math.sqrt(gamma * S[0, 0])
+        lo = h[0] - width
+        dets += filler(last, lo - FILL_GAP * width, start - below - len(dets), rng)
+        band = np.linspace(lo - BELOW_GAP[0] * width, lo - BELOW_GAP[1] * width, below)
+        dets += [(float(r), h[1] + 0.6, 0.0) for r in band]
+        if inside:
+            dets += window_dets(h, S, gamma, width, inside, passing, rng)
+        last = h[0] + (1 + FILL_GAP) * width
+    dets += filler(last, 199.0, total - len(dets), rng)
+    if sort_dets(dets) != dets or len(dets) != total:
+        raise ScenarioError(f"{s.name}: list out of order or not {total} long")
+    return dets
 
 
 # SCENARIOS
@@ -278,6 +348,98 @@ def gl_min_short():
     res = run_full(s, 0, w, 1, 4, FAR_CLUTTER)[0]
     expect(len(res.matches) == 3 and res.births == 1,
            f"gl_min_short: {len(res.matches)} matches, {res.births} births")
+    return s
+
+
+@scenario
+def ends_odd_full():
+    """Three clients in the build of 100 tracks and 300 detections, each
+    filling its partition of 33 slots. Client 0 reads lists of exactly 300
+    with its targets last, client 1 with its targets first, and client 2 a
+    list of 289. A list one longer than the buffer is refused."""
+    s = EndScene("ends_odd_full", 561, "odd")
+    cfg = s.cfg
+    rng = np.random.default_rng(562)
+    shares = [p.last - p.first + 1 for p in s.model.active]
+    worlds = {0: grid_world(shares[0], 60.0, 190.0, 1.1, rng, speed=3.0),
+              1: grid_world(shares[1], 12.0, 50.0, 1.0, rng),
+              2: grid_world(shares[2], 70.0, 185.0, 1.0, rng, speed=3.0)}
+    clutter = {0: NEAR_CLUTTER, 1: (80.0, 195.0), 2: NEAR_CLUTTER}
+    for c in range(cfg.clients):
+        s.setup_client(c, params=dict(mnk=0x222))
+
+    s.comment("births: targets only for client 0 and 2, a full list for client 1")
+    for c, total in ((0, shares[0]), (1, cfg.detections), (2, shares[2])):
+        res = run_full(s, c, worlds[c], 1, total, clutter[c])[0]
+        expect(res.births == shares[c] and res.dropped == total - shares[c],
+               f"ends_odd_full: client {c}: {res.births} births, {res.dropped} dropped")
+
+    s.comment("full lists, the targets of client 0 and 2 at the end of the list")
+    for c, total in ((0, cfg.detections), (1, cfg.detections), (2, cfg.detections - 11)):
+        res = run_full(s, c, worlds[c], 1, total, clutter[c])[0]
+        indices = [p.index for p in res.matches.values()]
+        got, want = (min(indices), 0) if c == 1 else (max(indices), total - 1)
+        expect(len(res.matches) == shares[c] and got == want
+               and res.dropped == total - shares[c],
+               f"ends_odd_full: client {c}: {len(res.matches)} matches, index {got}")
+
+    s.comment("DET_COUNT of 301 is refused and changes no track")
+    ego = worlds[0].step(0.1)
+    res = s.frame(0, full_scan(worlds[0], cfg.detections, clutter[0]), ego=ego,
+                  det_count=cfg.detections + 1, margins=False)
+    expect(res.status == om.STATUS_DESC_ERROR, "ends_odd_full: DET_COUNT 301 accepted")
+    res = run_full(s, 0, worlds[0], 1, cfg.detections, clutter[0], dt=0.2)[0]
+    expect(len(res.matches) == shares[0], f"ends_odd_full: {len(res.matches)} matches after")
+    return s
+
+
+# List length and, per track, (start, below, inside, passing) of its window
+ODD_WINDOW_FRAMES = (
+    (300, ((0, 0, 10, "first"), (150, 0, 20, "first"), (270, 0, 18, "last"),
+           (289, 1, 11, "last"))),
+    (300, ((0, 0, 10, "last"), (150, 3, 20, "last"), (270, 2, 18, "first"),
+           (288, 0, 12, "first"))),
+    (289, ((0, 0, 10, "first"), (160, 1, 20, "first"), (270, 0, 18, "last"),
+           (288, 0, 1, "first"))),
+    (299, ((0, 0, 10, "last"), (140, 0, 20, "last"), (256, 0, 32, "first"),
+           (296, 8, 3, "last"))),
+    (288, ((0, 0, 10, "first"), (150, 0, 20, "first"), (270, 0, 18, "last"),
+           (288, 0, 0, None))),
+    (300, ((0, 0, 10, "first"), (150, 0, 20, "first"), (258, 2, 30, "last"),
+           (289, 1, 11, "first"))),
+)
+
+
+@scenario
+def ends_odd_windows():
+    """Four tracks of client 1 in the build of 300 detections, each window
+    placed at a list position: at the start of the list, across a fence,
+    ending at detection 287, and in the last, partial block of 288 to 299,
+    ending at the last detection of the list. Only the first or the last
+    detection of a window passes the gate, so a scan that starts late or
+    stops early loses the match. The partition holds the four tracks only,
+    so every other birth is dropped."""
+    s = EndScene("ends_odd_windows", 571, "odd")
+    rng = np.random.default_rng(572)
+    c = 1
+    first = s.model.active[c].first
+    s.setup_client(c, first=first, last=first + 3)
+    dt = 0.1
+    targets = [(15.0, -0.6, 0.0), (60.0, -0.2, 0.0), (110.0, 0.2, 0.0), (170.0, 0.6, 0.0)]
+    res = s.frame(c, sort_dets(targets), dt=dt)
+    expect(res.births == 4, f"ends_odd_windows: {res.births} births")
+    for k, (total, plan) in enumerate(ODD_WINDOW_FRAMES):
+        s.comment(f"list of {total}, windows at " + ", ".join(
+            f"{start}+{inside}" for start, _, inside, _ in plan))
+        dets = window_list(s, c, dt, total, plan, rng)
+        res = s.frame(c, dets, dt=dt)
+        want = {}
+        for slot, (start, _, inside, passing) in zip(sorted(s.model.tracks[c].tracks), plan):
+            if inside:
+                want[slot] = start if passing == "first" else start + inside - 1
+        got = {slot: p.index for slot, p in res.matches.items()}
+        expect(got == want and res.dropped == total - len(want),
+               f"ends_odd_windows: frame {k}: matches {got}, wanted {want}")
     return s
 
 

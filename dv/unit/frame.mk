@@ -4,6 +4,7 @@ VERILATOR ?= verilator
 FRAME_BUILD := $(BUILD)/frame
 FRAME_SEED_tb_sched := 121
 FRAME_SEED_tb_frame := 122
+FRAME_SEED_tb_det_store := 123
 
 include dv/coverage/sim.mk
 
@@ -54,7 +55,9 @@ $(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) rtl/ovf_gate_pkg.sv rtl/ovf_sram
 $(FRAME_BUILD)/tb_det_store/Vtb_det_store: $(STORE_RTL) dv/unit/tb_f32_pkg.sv \
   dv/unit/tb_det_store.sv
 	@mkdir -p $(dir $@)
+	$(call sim_sources,$@,$^)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_det_store -Mdir $(dir $@) $^
+	$(call sim_wrap,$@,$(FRAME_SEED_tb_det_store))
 
 # Most package constants serve other units, so unit lint skips UNUSEDPARAM
 lint-frame:
