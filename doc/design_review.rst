@@ -299,9 +299,12 @@ only. Nothing was built or simulated for it.
      - medium
      - Fixed. The store sizes its fences and mark rows by
        ``(Detections + 31) / 32``.
-     - Not yet run. Detection store and gate unit tests built with 300 and
-       1000 detections, full lists, windows in the last partial block and in
-       block 0, against the model with assertions on (known issue).
+     - ``make test-ends`` on a top-level build of 3 clients, 100 tracks and
+       300 detections with assertions on: full lists, lists of 288, 289 and
+       299, windows in block 0, across fences, ending at detection 287 and
+       in the last partial block up to the last detection
+       (``ends_odd_full``, ``ends_odd_windows``). Unit tests at 300 and 1000
+       detections not yet run (known issue).
 
 The other cases worked through showed no fault. For the marks: a load
 writing the other buffer while a scan reads marks, marks left from a longer

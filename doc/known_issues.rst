@@ -79,6 +79,14 @@ Weaknesses
   the accept cycle. Wires after placement will likely make it fail. A flop
   between the accept and the search would fix it at one cycle more per ASSOC
   step.
+* With a track count that the client count does not divide, the reset
+  partitions of the RTL and the model give every client ``Tracks / Clients``
+  slots, rounded down, so that the last slots belong to no client until
+  software commits a partition. In the build of 3 clients and 100 tracks,
+  client 2 owns slots 66 to 98 and slot 99 is unused (``ends_odd_full``
+  reads this back). The specification's formula, with the product taken
+  first, would give client 2 slots 66 to 99, so its wording should say
+  which is meant.
 * The synthesized design is about four times the 150,000 cells that the plan
   expected (611,704), mostly in the matrix engine and in the frame control
   of four clients with two frame contexts each (``make synth``, cells by unit
@@ -97,9 +105,12 @@ Not yet done
   exercised by the gate unit and matching testbenches (``make
   test-gatetrack``, ``make test-gate-match``) and by 40 identical tracks over
   48 detections in ``make test-assoc``.
-* No build whose detection count is not a multiple of 32 is simulated. The
-  detection store sizes its fences and range marks for such a count (design
-  review SC-1), but the shipped builds and every test use 256 or 1,024.
+* One build whose detection count is not a multiple of 32 is simulated:
+  the top-level testbench build of 3 clients, 100 tracks and 300
+  detections, in the scenes ``ends_odd_full`` and ``ends_odd_windows`` of
+  ``make test-ends``. The detection store and gate unit tests still run at
+  256 detections only, and no build of 258 to 287 detections (mark rows in
+  flops) or of 1,000 is simulated (design review SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from an earlier commit of this release (769e22c), before the GATE, ASSOC
   and BIRTH changes. Its harness drives one client only.
@@ -122,5 +133,3 @@ Verification gaps
 * The shipped build wrappers ``ovf_build_min`` and ``ovf_build_mixed`` are
   linted and elaborated, while the top-level tests of those sizes build the
   testbench with the same configuration values through parameter overrides.
-* ``make lint-meas``, outside ``make lint`` and CI, stops on 71 Verilator
-  ``UNUSEDPARAM`` warnings of the measurement unit testbench build.

@@ -140,6 +140,11 @@ Features
      - ``test-host`` ``sizes_min``; ``test-ends`` on the 1/64/256 and
        4/64/256 builds; the default 4/512/1,024 build
      - ``ends_cg`` (both ends of each parameter)
+   * - Counts inside the ranges: 3 clients, 100 tracks, and 300 detections
+       with a last partial block of 12, full lists, DET_COUNT of 301
+     - ``test-ends`` ``ends_odd_full``, ``ends_odd_windows`` on the 3/100/300
+       build
+     -
 
 Invariants
 ----------
