@@ -356,7 +356,8 @@ def ends_odd_full():
     """Three clients in the build of 100 tracks and 300 detections, each
     filling its partition of 33 slots. Client 0 reads lists of exactly 300
     with its targets last, client 1 with its targets first, and client 2 a
-    list of 289. A list one longer than the buffer is refused."""
+    list of 289. A list one longer than the buffer is refused, and so is
+    an access to the page of client 3."""
     s = EndScene("ends_odd_full", 561, "odd")
     cfg = s.cfg
     rng = np.random.default_rng(562)
@@ -367,6 +368,11 @@ def ends_odd_full():
     clutter = {0: NEAR_CLUTTER, 1: (80.0, 195.0), 2: NEAR_CLUTTER}
     for c in range(cfg.clients):
         s.setup_client(c, params=dict(mnk=0x222))
+
+    s.comment("the page of client 3 is not built")
+    expect(s.write(sc.client_reg(3, om.REG_CTRL), sc.CTRL_ENABLE),
+           "ends_odd_full: write to the page of client 3 accepted")
+    s.cmds.append(f"apb_read 0x{sc.client_reg(3, om.REG_STATUS):04x} 0x00000000 0x00000000 1")
 
     s.comment("births: targets only for client 0 and 2, a full list for client 1")
     for c, total in ((0, shares[0]), (1, cfg.detections), (2, shares[2])):
