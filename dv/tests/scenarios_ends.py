@@ -449,6 +449,29 @@ def ends_odd_windows():
     return s
 
 
+@scenario
+def ends_odd_births():
+    """Births from the last, partial block of the build of 300 detections.
+    The detections ahead of it lie below R_MIN and are rejected, so the
+    stored detections of 288 to 299, or 290 to 299, are the only birth
+    candidates. The second list goes to the other buffer."""
+    s = EndScene("ends_odd_births", 581, "odd")
+    cfg = s.cfg
+    rng = np.random.default_rng(582)
+    c = 2
+    s.setup_client(c)
+    for valid, span in ((12, (20.0, 90.0)), (10, (110.0, 190.0))):
+        short = cfg.detections - valid
+        w = grid_world(valid, *span, 1.0, rng)
+        s.comment(f"{short} detections below R_MIN, then {valid} targets")
+        res = s.frame(c, lambda r: [(SHORT_RANGE, r.uniform(-1, 1), 0.0)] * short
+                      + w.scan(r, sigma=(0.05, 0.005, 0.1)), retries=20)
+        born = sorted(p.index for p in res.matches.values())
+        expect(res.births == valid and res.rejected == short and not born,
+               f"ends_odd_births: {res.births} births, {res.rejected} rejected")
+    return s
+
+
 # ENTRY
 def main(argv):
     import argparse
