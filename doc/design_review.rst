@@ -302,8 +302,9 @@ only. Nothing was built or simulated for it.
      - ``make test-ends`` on a top-level build of 3 clients, 100 tracks and
        300 detections with assertions on: full lists, lists of 288, 289 and
        299, windows in block 0, across fences, ending at detection 287 and
-       in the last partial block up to the last detection
-       (``ends_odd_full``, ``ends_odd_windows``). Unit tests at 300 and 1000
+       in the last partial block up to the last detection, births from
+       that block (``ends_odd_full``, ``ends_odd_windows``,
+       ``ends_odd_births``). Unit tests at 300 and 1000
        detections not yet run (known issue).
 
 The other cases worked through showed no fault. For the marks: a load

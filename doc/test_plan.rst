@@ -142,8 +142,8 @@ Features
      - ``ends_cg`` (both ends of each parameter)
    * - Counts inside the ranges: 3 clients, 100 tracks, and 300 detections
        with a last partial block of 12, full lists, DET_COUNT of 301
-     - ``test-ends`` ``ends_odd_full``, ``ends_odd_windows`` on the 3/100/300
-       build
+     - ``test-ends`` ``ends_odd_full``, ``ends_odd_windows``,
+       ``ends_odd_births`` on the 3/100/300 build
      -
 
 Invariants
