@@ -108,9 +108,10 @@ Not yet done
 * One build whose detection count is not a multiple of 32 is simulated:
   the top-level testbench build of 3 clients, 100 tracks and 300
   detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and
-  ``ends_odd_births`` of ``make test-ends``. The detection store and gate unit tests still run at
-  256 detections only, and no build of 258 to 287 detections (mark rows in
-  flops) or of 1,000 is simulated (design review SC-1).
+  ``ends_odd_births`` of ``make test-ends``. The detection store and gate
+  unit tests still run at 256 detections only, and no build of 258 to 287
+  detections (mark rows in flops) or of 1,000 is simulated (design review
+  SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from an earlier commit of this release (769e22c), before the GATE, ASSOC
   and BIRTH changes. Its harness drives one client only.
