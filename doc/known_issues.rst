@@ -79,6 +79,14 @@ Weaknesses
   the accept cycle. Wires after placement will likely make it fail. A flop
   between the accept and the search would fix it at one cycle more per ASSOC
   step.
+* With a track count that the client count does not divide, the reset
+  partitions of the RTL and the model give every client ``Tracks / Clients``
+  slots, rounded down, so that the last slots belong to no client until
+  software commits a partition. In the build of 3 clients and 100 tracks,
+  client 2 owns slots 66 to 98 and slot 99 is unused (``ends_odd_full``
+  reads this back). The specification's formula, with the product taken
+  first, would give client 2 slots 66 to 99, so its wording should say
+  which is meant.
 * The synthesized design is about four times the 150,000 cells that the plan
   expected (611,704), mostly in the matrix engine and in the frame control
   of four clients with two frame contexts each (``make synth``, cells by unit
@@ -97,9 +105,13 @@ Not yet done
   exercised by the gate unit and matching testbenches (``make
   test-gatetrack``, ``make test-gate-match``) and by 40 identical tracks over
   48 detections in ``make test-assoc``.
-* No build whose detection count is not a multiple of 32 is simulated. The
-  detection store sizes its fences and range marks for such a count (design
-  review SC-1), but the shipped builds and every test use 256 or 1,024.
+* One build whose detection count is not a multiple of 32 is simulated:
+  the top-level testbench build of 3 clients, 100 tracks and 300
+  detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and
+  ``ends_odd_births`` of ``make test-ends``. The detection store and gate
+  unit tests still run at 256 detections only, and no build of 258 to 287
+  detections (mark rows in flops) or of 1,000 is simulated (design review
+  SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from an earlier commit of this release (769e22c), before the GATE, ASSOC
   and BIRTH changes. Its harness drives one client only.
@@ -124,10 +136,15 @@ Verification gaps
   against the window before a burst is issued. Both are covered by the frame
   control unit test (``make test-frame``), and the top-level DR-4 case uses a
   budget stop instead.
+* The 3/100/300 build is simulated only, not linted or elaborated by
+  ``make lint`` and ``make elab``. Verilator ``-Wall`` on a wrapper of that
+  configuration reports one warning, ``UNUSEDSIGNAL`` for bits 299 to 288
+  of ``candidates`` in ``ovf_gate_birth``, the birth candidates of the last
+  partial block. Births from those detections match the model in
+  ``ends_odd_births``, and Yosys elaboration of the same wrapper passes
+  the structural checks. The cause of the warning has not been looked at.
 * Verilator 5.052 counts no arm whose statement is a ``return``, so 25 lines
   of select functions read as missed in ``make coverage``.
 * The shipped build wrappers ``ovf_build_min`` and ``ovf_build_mixed`` are
   linted and elaborated, while the top-level tests of those sizes build the
   testbench with the same configuration values through parameter overrides.
-* ``make lint-meas``, outside ``make lint`` and CI, stops on 71 Verilator
-  ``UNUSEDPARAM`` warnings of the measurement unit testbench build.
