@@ -25,7 +25,7 @@ module ovf_apb_regs
   input  ovf_partition_t                     active_i         [Cfg.Clients],
   output logic                               commit_valid_o,
   output logic            [ ClientWidth-1:0] commit_client_o,
-  input  logic                               commit_ok_i,
+  input  logic            [ Cfg.Clients-1:0] commit_ready_i,
   input  logic            [ Cfg.Clients-1:0] part_fault_i,
   output logic            [ Cfg.Clients-1:0] client_enable_o,
   output logic            [ Cfg.Clients-1:0] soft_reset_o,
@@ -233,7 +233,7 @@ module ovf_apb_regs
           rdata = 32'(fault_q);
         end
         RegCommit: begin
-          refused = !commit_index_ok || !commit_ok_i;
+          refused = !commit_index_ok || !commit_ready_i[narrow(wdata)];
         end
         default: begin
           if (weight_hit) begin

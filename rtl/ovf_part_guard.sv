@@ -13,7 +13,7 @@ module ovf_part_guard
   input  logic           [Cfg.Clients-1:0] client_busy_i,
   input  logic                             commit_valid_i,
   input  logic           [ClientWidth-1:0] commit_client_i,
-  output logic                             commit_ok_o,
+  output logic           [Cfg.Clients-1:0] commit_ready_o,
   output ovf_partition_t                   active_o        [Cfg.Clients],
   output logic                             commit_clear_o,
   output ovf_partition_t                   commit_old_o,
@@ -97,12 +97,14 @@ module ovf_part_guard
   // committed, and the cycle after a commit is refused because the results
   // still hold the old active ranges. An APB access gives both a cycle of
   // slack, so the register port sees no change. Busy is applied in the
-  // commit cycle itself.
+  // commit cycle itself. The register file selects its client's result from
+  // commit_ready_o by itself, so the commit index does not pass through.
   held_t              stage_seen_q[Clients];
   logic [Clients-1:0] stage_ok_q;
   logic [Clients-1:0] stage_ok;
   index_t             commit_index;
   held_t              commit_stage;
+  logic               commit_ok;
 
   // The overlap compares use the low bits only. They decide nothing unless
   // the staged window is in bounds, and then the low bits are the address.
@@ -146,12 +148,10 @@ module ovf_part_guard
     end
   end
 
-  assign commit_index = narrow(commit_client_i);
-  assign commit_stage = stage_seen_q[commit_index];
-  assign commit_ok_o  = built(commit_client_i)
-                     && stage_ok_q[commit_index]
-                     && !commit_clear_q
-                     && !client_busy_i[commit_index];
+  assign commit_ready_o = stage_ok_q & ~client_busy_i & {Clients{!commit_clear_q}};
+  assign commit_index   = narrow(commit_client_i);
+  assign commit_stage   = stage_seen_q[commit_index];
+  assign commit_ok      = built(commit_client_i) && commit_ready_o[commit_index];
 
   // ACCESS CHECKS
   // Each AXI check slot is mirrored here, loaded on the same condition as
@@ -227,7 +227,7 @@ module ovf_part_guard
         active_q[c].limit <= '0;
       end
       window_valid_q <= '0;
-    end else if (commit_valid_i && commit_ok_o) begin
+    end else if (commit_valid_i && commit_ok) begin
       active_q[commit_index]       <= commit_stage;
       window_valid_q[commit_index] <= 1'b1;
     end
@@ -239,8 +239,8 @@ module ovf_part_guard
       commit_old_q   <= '0;
       commit_new_q   <= '0;
     end else begin
-      commit_clear_q <= commit_valid_i && commit_ok_o;
-      if (commit_valid_i && commit_ok_o) begin
+      commit_clear_q <= commit_valid_i && commit_ok;
+      if (commit_valid_i && commit_ok) begin
         commit_old_q <= active_q[commit_index];
         commit_new_q <= commit_stage;
       end
@@ -286,15 +286,15 @@ module ovf_part_guard
                    && wr_slot_q.addr <= wr_slot_q.last
                    && wr_slot_q.last <= active_o[narrow(wr_slot_q.client)].limit);
   a_commit_idle_client :
-  assert property (commit_valid_i && commit_ok_o |-> !client_busy_i[commit_index]);
+  assert property (commit_valid_i && commit_ok |-> !client_busy_i[commit_index]);
   a_commit_clear :
-  assert property (commit_valid_i && commit_ok_o |=> commit_clear_o);
+  assert property (commit_valid_i && commit_ok |=> commit_clear_o);
 
   // The registered check agrees with the rule applied in the commit cycle
   a_commit_stage_settled :
-  assert property (commit_valid_i && commit_ok_o |-> stage_i[commit_index] == widen(commit_stage));
+  assert property (commit_valid_i && commit_ok |-> stage_i[commit_index] == widen(commit_stage));
   a_commit_rule_now :
-  assert property (commit_valid_i && commit_ok_o |-> stage_ok[commit_index]);
+  assert property (commit_valid_i && commit_ok |-> stage_ok[commit_index]);
 
   // $past is shared between generate iterations in Verilator 5.052, so the
   // previous partitions are kept in explicit registers.
@@ -304,7 +304,7 @@ module ovf_part_guard
   always_ff @(posedge clk_i) begin
     active_past_q <= active_o;
     for (int unsigned c = 0; c < Clients; c++) begin
-      committed_q[c] <= commit_valid_i && commit_ok_o && commit_index == index_t'(c);
+      committed_q[c] <= commit_valid_i && commit_ok && commit_index == index_t'(c);
     end
   end
 

@@ -28,7 +28,7 @@ module ovf_top
   ovf_partition_t             active [Clients];
   logic                       commit_valid;
   logic [ClientWidth-1:0]     commit_client;
-  logic                       commit_ok;
+  logic [Clients-1:0]         commit_ready;
   logic                       commit_clear;
   ovf_partition_t             commit_old;
   ovf_partition_t             commit_new;
@@ -224,7 +224,7 @@ module ovf_top
     .active_i          (active),
     .commit_valid_o    (commit_valid),
     .commit_client_o   (commit_client),
-    .commit_ok_i       (commit_ok),
+    .commit_ready_i    (commit_ready),
     .part_fault_i      (part_fault),
     .client_enable_o   (client_enable),
     .soft_reset_o      (soft_reset),
@@ -438,7 +438,7 @@ module ovf_top
     .client_busy_i    (client_busy),
     .commit_valid_i   (commit_valid),
     .commit_client_i  (commit_client),
-    .commit_ok_o      (commit_ok),
+    .commit_ready_o   (commit_ready),
     .active_o         (active),
     .commit_clear_o   (commit_clear),
     .commit_old_o     (commit_old),

@@ -373,7 +373,7 @@ module ovf_tb_cover
 
   c_repartition_while_others_run :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ovf_tb_top.u_dut.commit_valid && ovf_tb_top.u_dut.commit_ok && others_busy);
+    ovf_tb_top.u_dut.commit_valid && ovf_tb_top.u_dut.u_part_guard.commit_ok && others_busy);
 
   c_read_split_at_4kb :
   cover property (@(posedge clk_i) disable iff (!rst_ni) read_split);

@@ -30,7 +30,7 @@ module tb_apb_regs;
   ovf_partition_t                     active          [ClientCount];
   logic                               commit_valid;
   logic            [ ClientWidth-1:0] commit_client;
-  logic                               commit_ok;
+  logic            [ ClientCount-1:0] commit_ready;
   logic            [ ClientCount-1:0] part_fault;
   logic            [ ClientCount-1:0] client_enable;
   logic            [ ClientCount-1:0] soft_reset;
@@ -64,7 +64,7 @@ module tb_apb_regs;
     .active_i         (active),
     .commit_valid_o   (commit_valid),
     .commit_client_o  (commit_client),
-    .commit_ok_i      (commit_ok),
+    .commit_ready_i   (commit_ready),
     .part_fault_i     (part_fault),
     .client_enable_o  (client_enable),
     .soft_reset_o     (soft_reset),
@@ -198,7 +198,7 @@ module tb_apb_regs;
     logic        slverr;
 
     apb_req = '0;
-    commit_ok = 1'b1;
+    commit_ready = '1;
     part_fault = '0;
     soft_reset_busy = '0;
     frame_busy = '0;
@@ -335,9 +335,9 @@ module tb_apb_regs;
     write_reg(32'(RegCommit), 2, 1'b1);
     if (seen_commit) fail("commit of a client not built");
     write_reg(32'(RegCommit), 32'h1_0001, 1'b1);
-    commit_ok = 1'b0;
+    commit_ready = '0;
     write_reg(32'(RegCommit), 0, 1'b1);
-    commit_ok = 1'b1;
+    commit_ready = '1;
 
     // Fault status, a set beside a clear stays set
     @(negedge clk);

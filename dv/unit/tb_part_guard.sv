@@ -26,6 +26,7 @@ module tb_part_guard;
   logic           [ClientCount-1:0] client_busy;
   logic                             commit_valid;
   logic           [ClientWidth-1:0] commit_client;
+  logic           [ClientCount-1:0] commit_ready;
   logic                             commit_ok;
   ovf_partition_t                   active         [ClientCount];
   logic                             commit_clear;
@@ -45,6 +46,9 @@ module tb_part_guard;
   logic                             wr_chk_ok;
   logic           [ClientCount-1:0] fault;
 
+  // The register file selects the result of the client it writes
+  assign commit_ok = (int'(commit_client) < ClientCount) && commit_ready[commit_client];
+
   ovf_part_guard #(
     .Cfg(Cfg)
   ) u_dut (
@@ -54,7 +58,7 @@ module tb_part_guard;
     .client_busy_i       (client_busy),
     .commit_valid_i      (commit_valid),
     .commit_client_i     (commit_client),
-    .commit_ok_o         (commit_ok),
+    .commit_ready_o      (commit_ready),
     .active_o            (active),
     .commit_clear_o      (commit_clear),
     .commit_old_o        (commit_old),

@@ -31,6 +31,7 @@ module ovf_part_guard_fv
     AxiIdWidth: 4
   };
 
+  logic           [3:0] commit_ready;
   logic                 commit_ok;
   ovf_partition_t       active       [4];
   logic                 commit_clear;
@@ -39,6 +40,8 @@ module ovf_part_guard_fv
   logic                 rd_chk_ok;
   logic                 wr_chk_ok;
   logic           [3:0] fault;
+
+  assign commit_ok = commit_ready[commit_client_i];
 
   ovf_part_guard #(
     .Cfg(Cfg)
@@ -49,7 +52,7 @@ module ovf_part_guard_fv
     .client_busy_i       (client_busy_i),
     .commit_valid_i      (commit_valid_i),
     .commit_client_i     (commit_client_i),
-    .commit_ok_o         (commit_ok),
+    .commit_ready_o      (commit_ready),
     .active_o            (active),
     .commit_clear_o      (commit_clear),
     .commit_old_o        (commit_old),
