@@ -1,7 +1,8 @@
-// Single-port RAM with a bit write mask and one cycle of read latency.
+// Single-port RAM with a bit write mask and one or two cycles of read latency.
 module ovf_sram_1p #(
   parameter int unsigned Depth    = 256,
   parameter int unsigned Width    = 64,
+  parameter bit          OutReg   = 1'b0,  // read data one cycle later, from flops
   parameter int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                clk_i,
@@ -56,7 +57,22 @@ module ovf_sram_1p #(
       end
     end
 
-    assign rdata_o = tile_rdata[select_q][Width-1:0];
+    if (OutReg) begin : g_out_reg
+      // Flops behind every tile, so the long macro access ends at a flop and
+      // the depth mux runs in the next cycle. They load every cycle, as the
+      // macro output holds until its next read.
+      logic [PaddedWidth-1:0] tile_rdata_q[DepthTiles];
+      logic [ SelectBits-1:0] select_out_q;
+
+      always_ff @(posedge clk_i) begin
+        tile_rdata_q <= tile_rdata;
+        select_out_q <= select_q;
+      end
+
+      assign rdata_o = tile_rdata_q[select_out_q][Width-1:0];
+    end else begin : g_direct
+      assign rdata_o = tile_rdata[select_q][Width-1:0];
+    end
 
     for (genvar row = 0; row < DepthTiles; row++) begin : g_row
       logic enable;
@@ -128,10 +144,20 @@ module ovf_sram_1p #(
       end
     end
 
+    logic [Width-1:0] rdata_q;
+
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
-        rdata_o <= mem_q[addr_i];
+        rdata_q <= mem_q[addr_i];
       end
+    end
+
+    if (OutReg) begin : g_out_reg
+      always_ff @(posedge clk_i) begin
+        rdata_o <= rdata_q;
+      end
+    end else begin : g_direct
+      assign rdata_o = rdata_q;
     end
   end
 

@@ -137,12 +137,14 @@ module ovf_track_mgr
   assign chk_slot_o   = grant_req.slot;
 
   // TRACK MEMORY
-  // A read goes to the macro in the cycle of its grant and its data is
-  // registered before any use, because the macro leaves only about 3 ns of
-  // the cycle after its output. The port keeps its latency of two cycles.
-  // A write waits in a one-row buffer and goes to the macro in the next
-  // cycle without a read, so the wide data and bit mask reach the macro from
-  // flops. A read of the buffered row takes its words from the buffer.
+  // A read goes to the macro in the cycle of its grant. Its data is taken
+  // into flops right behind the macros in the next cycle, because the macro
+  // leaves only about 3 ns of the cycle after its output, and the depth mux
+  // and the merge below run from those flops. The port keeps its latency of
+  // two cycles. A write waits in a one-row buffer and goes to the macro in
+  // the next cycle without a read, so the wide data and bit mask reach the
+  // macro from flops. A read of the buffered row takes its words from the
+  // buffer.
   typedef enum logic [1:0] {
     FromEngine,
     FromGate,
@@ -185,8 +187,9 @@ module ovf_track_mgr
   assign ram_addr = grant_read ? grant_addr : wbuf_addr_q;
 
   ovf_sram_1p #(
-    .Depth (Rows),
-    .Width (TrackRowWidth)
+    .Depth  (Rows),
+    .Width  (TrackRowWidth),
+    .OutReg (1'b1)
   ) u_tracks (
     .clk_i   (clk_i),
     .req_i   (ram_req),
@@ -215,47 +218,60 @@ module ovf_track_mgr
   end
 
   // Read pipeline
+  // The write buffer cannot change in the cycle after a read grant, as that
+  // grant took the port, so its words are taken for the merge one cycle late
+  // and line up with the data behind the macros.
   logic                     acc_read_q;
   logic                     acc_ok_q;
+  logic                     acc_hit_q;
   source_e                  acc_source_q;
-  logic [TrackRowWidth-1:0] acc_fwd_mask_q;
-  logic [TrackRowWidth-1:0] acc_fwd_data_q;
   logic                     ret_valid_q;
+  logic                     ret_ok_q;
   source_e                  ret_source_q;
-  logic [TrackRowWidth-1:0] rdata_q;
+  logic [     RowWidth-1:0] ret_fwd_q;      // words taken from the write buffer
+  logic [TrackRowWidth-1:0] ret_fwd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_read_q   <= 1'b0;
       acc_ok_q     <= 1'b0;
+      acc_hit_q    <= 1'b0;
       acc_source_q <= FromEngine;
       ret_valid_q  <= 1'b0;
+      ret_ok_q     <= 1'b0;
       ret_source_q <= FromEngine;
+      ret_fwd_q    <= '0;
     end else begin
       acc_read_q   <= grant_read;
       acc_ok_q     <= chk_ok_i;
+      acc_hit_q    <= wbuf_hit;
       acc_source_q <= grant_source;
       ret_valid_q  <= acc_read_q;
       ret_source_q <= acc_source_q;
+      if (acc_read_q) begin
+        ret_ok_q <= acc_ok_q;
+        for (int w = 0; w < RowWidth; w++) begin
+          ret_fwd_q[w] <= acc_hit_q && wbuf_mask_q[w*WordWidth];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_read) begin
-      acc_fwd_mask_q <= wbuf_hit ? wbuf_mask_q : '0;
-      acc_fwd_data_q <= wbuf_data_q;
+    if (acc_read_q) begin
+      ret_fwd_data_q <= wbuf_data_q;
     end
   end
 
   // A refused read returns zeros
-  always_ff @(posedge clk_i) begin
-    if (acc_read_q) begin
-      rdata_q <= acc_ok_q ? (ram_rdata & ~acc_fwd_mask_q) | (acc_fwd_data_q & acc_fwd_mask_q)
-                          : '0;
-    end
+  for (genvar w = 0; w < RowWidth; w++) begin : g_merge
+    logic [WordWidth-1:0] word;
+
+    assign word = ret_fwd_q[w] ? ret_fwd_data_q[w*WordWidth+:WordWidth]
+                               : ram_rdata[w*WordWidth+:WordWidth];
+    assign rdata_o[w*WordWidth+:WordWidth] = ret_ok_q ? word : '0;
   end
 
-  assign rdata_o       = rdata_q;
   assign eng_rvalid_o  = ret_valid_q && (ret_source_q == FromEngine);
   assign gate_rvalid_o = ret_valid_q && (ret_source_q == FromGate);
 

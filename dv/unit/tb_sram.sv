@@ -3,13 +3,14 @@ module tb_sram;
 
   localparam int unsigned WatchdogCycles = 50_000;
   localparam int unsigned RandomCycles = 6000;
-  localparam int unsigned Shapes1p = 4;
+  localparam int unsigned Shapes1p = 6;
   localparam int unsigned Shapes2p = 3;
   localparam int unsigned MaxWidth = 128;
 
   // Shapes that map to tiled macros and to flops
-  localparam int unsigned Depth1p[Shapes1p] = '{8192, 1024, 100, 64};
-  localparam int unsigned Width1p[Shapes1p] = '{128, 106, 7, 100};
+  localparam int unsigned Depth1p[Shapes1p] = '{8192, 1024, 100, 64, 8192, 100};
+  localparam int unsigned Width1p[Shapes1p] = '{128, 106, 7, 100, 128, 7};
+  localparam bit OutReg1p[Shapes1p] = '{0, 0, 0, 0, 1, 1};
   localparam int unsigned Depth2p[Shapes2p] = '{1024, 512, 2000};
   localparam int unsigned Width2p[Shapes2p] = '{106, 16, 32};
 
@@ -46,6 +47,7 @@ module tb_sram;
     localparam int unsigned Depth = Depth1p[s];
     localparam int unsigned Width = Width1p[s];
     localparam int unsigned Bits = $clog2(Depth);
+    localparam bit OutReg = OutReg1p[s];
 
     logic             req;
     logic             we;
@@ -55,8 +57,9 @@ module tb_sram;
     logic [Width-1:0] rdata;
 
     ovf_sram_1p #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth (Depth),
+      .Width (Width),
+      .OutReg(OutReg)
     ) u_ram (
       .clk_i  (clk),
       .req_i  (req),
@@ -74,6 +77,10 @@ module tb_sram;
     logic [Width-1:0] expected;
     bit               expect_valid;
     bit               pending;
+    // Reads issued one and two cycles ago
+    logic [Width-1:0] issued_expected[2];
+    bit               issued_valid   [2];
+    bit               issued_pending [2];
 
     initial begin
       req = 1'b0;
@@ -83,13 +90,17 @@ module tb_sram;
       wmask = '0;
       pending = 1'b0;
       expect_valid = 1'b0;
+      issued_pending = '{default: 1'b0};
+      issued_valid = '{default: 1'b0};
       for (int k = 0; k < int'(RandomCycles); k++) begin
         @(negedge clk);
-        // The read of the previous cycle is due now and must hold after
-        if (pending && expect_valid && rdata !== expected) begin
-          fail($sformatf("1p shape %0d: read data %h, expected %h", s, rdata, expected));
+        // The read of one cycle ago, or two with the output register, is due
+        if (issued_pending[OutReg] && issued_valid[OutReg]
+            && rdata !== issued_expected[OutReg]) begin
+          fail($sformatf("1p shape %0d: read data %h, expected %h", s, rdata,
+                         issued_expected[OutReg]));
         end
-        if (pending) reads_checked++;
+        if (issued_pending[OutReg]) reads_checked++;
         req = ($urandom_range(3) != 0);
         we = 1'($urandom_range(1));
         // Few addresses, so reads often find written words
@@ -106,6 +117,12 @@ module tb_sram;
           expect_valid = written.exists(int'(addr)) && &written[int'(addr)];
           if (expect_valid) expected = model[int'(addr)];
         end
+        issued_pending[1]  = issued_pending[0];
+        issued_valid[1]    = issued_valid[0];
+        issued_expected[1] = issued_expected[0];
+        issued_pending[0]  = pending;
+        issued_valid[0]    = expect_valid;
+        issued_expected[0] = expected;
       end
     end
   end
