@@ -39,11 +39,15 @@ last database each reached, with parasitics estimated from placement.
   ``ovf_part_guard``), and these then sit on setup-critical paths. In
   ``ovf_track_mgr`` and ``ovf_gate_match`` hold repair stopped near -1 ns.
 * ``ovf_track_mgr`` failed global route with an overflow of 13,513 in the
-  80 um gaps between the four stacked macros of the output record buffer.
-  The track macro read data (9.24 ns at the slow corner) then passes the
-  depth multiplexer of ``ovf_sram_1p`` and the forwarding merge to
-  ``rdata_o`` (-0.84 ns). The next attempt is a wider macro halo or a lower
-  utilization, and a flop behind the depth multiplexer.
+  80 um gaps between the four stacked macros of the output record buffer,
+  whose pins all sit on one long edge. In that run the track macro read data
+  (9.24 ns at the slow corner) passed the depth multiplexer of
+  ``ovf_sram_1p`` and the forwarding merge to the ``rdata_o`` flops
+  (-0.84 ns). The read data now goes into flops right behind each macro,
+  and the multiplexer and merge follow them, with the port latency
+  unchanged. The unit now has an 80 um vertical macro halo at 45%
+  utilization (``syn/config.mk``). Neither change has been through global
+  route.
 * The first ``ovf_lane`` run failed in the incremental global route after
   timing repair (GRT-0116 with no overflow left in the last report). The
   second skips that repair (``SKIP_INCREMENTAL_REPAIR``) and was stopped in
