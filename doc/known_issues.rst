@@ -45,9 +45,11 @@ last database each reached, with parasitics estimated from placement.
   ``ovf_sram_1p`` and the forwarding merge to the ``rdata_o`` flops
   (-0.84 ns). The read data now goes into flops right behind each macro,
   and the multiplexer and merge follow them, with the port latency
-  unchanged. The unit now has an 80 um vertical macro halo at 45%
-  utilization (``syn/config.mk``). Neither change has been through global
-  route.
+  unchanged. This has not been through global route. A placement with an
+  80 um vertical macro halo at 45% utilization doubled the gaps between the
+  buffer macros but raised the weighted routing congestion estimate of
+  global placement from 1.42 to 1.62, so ``syn/config.mk`` keeps the
+  default halo. A 100 um halo at 55% left the macro placer no tiling.
 * The first ``ovf_lane`` run failed in the incremental global route after
   timing repair (GRT-0116 with no overflow left in the last report). The
   second skips that repair (``SKIP_INCREMENTAL_REPAIR``) and was stopped in

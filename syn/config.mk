@@ -51,16 +51,3 @@ export PDN_TCL           = $(OVF_ROOT)/syn/pdn.tcl
 ifneq ($(filter ovf_track_mgr ovf_gate_match,$(OVF_TOP)),)
 export CORE_UTILIZATION  = 55
 endif
-
-# The output buffer of the track manager is four 2-port macros of 32 bits,
-# the fewest that take a 128-bit record row in every cycle. Each has all its
-# pins on one long edge, and the macro placer stacked them with two of those
-# edges facing across the 80 um left by the default 40 um halo, where global
-# routing overflowed. An 80 um vertical halo doubles that gap. The eight
-# track macros are placed in two blocks of four that take the same halo, and
-# at 55% the macro placer found no room for them with a 100 um halo, so the
-# core grows to fit.
-ifeq ($(OVF_TOP),ovf_track_mgr)
-export CORE_UTILIZATION  = 45
-export MACRO_PLACE_HALO  = 40 80
-endif
