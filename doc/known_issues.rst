@@ -45,11 +45,16 @@ last database each reached, with parasitics estimated from placement.
   ``ovf_sram_1p`` and the forwarding merge to the ``rdata_o`` flops
   (-0.84 ns). The read data now goes into flops right behind each macro,
   and the multiplexer and merge follow them, with the port latency
-  unchanged. This has not been through global route. A placement with an
-  80 um vertical macro halo at 45% utilization doubled the gaps between the
-  buffer macros but raised the weighted routing congestion estimate of
-  global placement from 1.42 to 1.62, so ``syn/config.mk`` keeps the
-  default halo. A 100 um halo at 55% left the macro placer no tiling.
+  unchanged. This has been placed once, with an 80 um vertical macro halo
+  at 45% utilization, and not routed. That placement doubled the gaps
+  between the buffer macros but raised the weighted routing congestion
+  estimate of global placement from 1.42 to 1.62, so ``syn/config.mk``
+  keeps the default halo (a 100 um halo at 55% left the macro placer no
+  tiling). It spread one column of track macros over 3 mm, and after
+  timing repair the macro to flop path still had -0.77 ns and the depth
+  multiplexer to ``rdata_o`` -2.48 ns. The next step is a flop behind the
+  depth multiplexer as well, which adds a cycle to the track port, or a
+  macro placement that keeps each column of track macros together.
 * The first ``ovf_lane`` run failed in the incremental global route after
   timing repair (GRT-0116 with no overflow left in the last report). The
   second skips that repair (``SKIP_INCREMENTAL_REPAIR``) and was stopped in
