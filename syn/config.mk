@@ -51,3 +51,13 @@ export PDN_TCL           = $(OVF_ROOT)/syn/pdn.tcl
 ifneq ($(filter ovf_track_mgr ovf_gate_match,$(OVF_TOP)),)
 export CORE_UTILIZATION  = 55
 endif
+
+# The guard registers about 600 input bits straight from its ports (the
+# staged partitions and its copies of the AXI check slots). Repairing each of
+# them to a 0.2 ns hold margin against the SDC's smallest tree latency needs
+# more delay cells than the flow's limit of 20% of the instances, so the
+# repair aims at 0.05 ns here. The layout check itself is unchanged: no
+# negative hold slack at either corner.
+ifeq ($(OVF_TOP),ovf_part_guard)
+export HOLD_SLACK_MARGIN = 0.05
+endif
