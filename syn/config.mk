@@ -52,7 +52,7 @@ ifneq ($(filter ovf_track_mgr ovf_gate_match,$(OVF_TOP)),)
 export CORE_UTILIZATION  = 55
 endif
 
-# The guard registers about 600 input bits straight from its ports (the
+# The guard registers several hundred input bits straight from its ports (the
 # staged partitions and its copies of the AXI check slots). Repairing each of
 # them to a 0.2 ns hold margin against the SDC's smallest tree latency needs
 # more delay cells than the flow's limit of 20% of the instances, so the
