@@ -44,39 +44,38 @@ set_input_delay  -min 0.1 -clock ports [get_ports rst_ni]
 # macro registers the read data itself (track rows and holders here, the
 # candidate lists and held positions in ovf_gate), so the 9 ns macro access
 # stays inside one unit run.
-#   lane        Instruction fields from the sequencer's instruction flops.
-#               The issue strobe, bus_i and the residual write pass logic in
-#               the engine, and bus_i may carry another lane's bus_data_o,
-#               which is a register file read behind bus_addr_i. Write-back
-#               data leaves from the FMA result flops.
-#   part_guard  Staged partitions and commits from register file flops, AXI
-#               checks from the slot flops of the AXI manager, the track
-#               check from the track manager's arbiter (logic). Partitions
-#               leave from flops. The check results are logic, and
-#               trk_chk_ok_o reaches the request pin of the track SRAM.
+#   lane        Instruction fields from the sequencer's instruction flops,
+#               and the next bus register index from the microcode ROM,
+#               loaded into the lane's own copy of it. The issue strobe,
+#               bus_i and the residual write pass logic in the engine.
+#               bus_data_o is a register file read behind that copy, and
+#               write-back data leaves from the FMA result flops.
+#   part_guard  Staged partitions and commits from register file flops, the
+#               next contents of the AXI check slots from the arbiter and
+#               address logic of the AXI manager, loaded into the guard's
+#               own copies of the slots. Partitions leave from flops, the
+#               check results from a compare behind the slot copies.
 #   sched       Quantum and weights from register flops, step requests from
 #               the frame controllers (flops and a few gates), engine ready
 #               and done from engine logic, the response from engine flops.
 #               eng_req_o and step_rsp_o are plain multiplexers of inputs.
 #   track_mgr   Engine and gate requests from decode logic and multiplexers
 #               in those units, partitions and commits from flops. The
-#               arbiter output goes to the track SRAM address pins and, as
-#               chk_slot_o, to the partition guard, whose answer comes back
-#               on chk_ok_i. Row data, slot valid bits and records leave from
-#               flops.
+#               arbiter output goes to the track SRAM pins after the
+#               partition check, which is made here against the guard's
+#               partition flops. Row data leave through the depth
+#               multiplexer behind the flops that follow the track macros.
 #   gate_match  Mostly flops of ovf_gate and the list word from the flop
 #               behind the list SRAM. Start, client and slot reset are
-#               decoded from ovf_gate state and engine step signals.
-#               list_req_o, list_slot_o and list_word_o drive the list SRAM
-#               pins through a multiplexer, pos_o the position SRAM.
-# Some ports pass through a unit without a flop: the partition checks
-# (*_chk_*_i to *_chk_ok_o), the track check request (eng_req_i and
-# gate_req_i to chk_*_o), the lane's bus read (bus_addr_i to bus_data_o) and
-# the free slot search of gate_match (slot_valid_i to list_slot_o). The split
-# leaves such a path 20% of the period, less than its compare, search or
-# read multiplexer needs, so a unit run reports it as failing. The budget
-# stays the same for every unit. The whole path, from the driving flop
-# through both units, is timed only by make synth on the full build.
+#               decoded from ovf_gate state and engine step signals. The
+#               list reads and the first read of a step leave from flops and
+#               reach the list SRAM pins through a multiplexer in ovf_gate.
+# A few ports still pass through a unit without a flop: the scheduler's
+# eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
+# the guard (one gate), and the engine and gate request to ready paths of the
+# track manager. Such a path has 20% of the period here. The whole path, from
+# the driving flop through both units, is timed by make synth on the full
+# build.
 
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
