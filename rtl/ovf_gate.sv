@@ -274,6 +274,14 @@ module ovf_gate
 
   assign match_start  = step_accept_i && step_next_i.kind == StepAssoc;
   assign match_client = step_next_i.client[ClientBits-1:0];
+
+  logic [SlotWidth-1:0] part_first [Clients];
+  logic [SlotWidth-1:0] part_last  [Clients];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_part
+    assign part_first[c] = partition_i[c].first;
+    assign part_last[c]  = partition_i[c].last;
+  end
   assign list_ready  = state_q == GateDone && step_q.kind == StepGate && !more_q;
   assign slot_reset  = (step_done_i && step_i.kind == StepPredict)
                     || (step_start_i && step_i.kind == StepBirth);
@@ -287,10 +295,10 @@ module ovf_gate
     .pass_start_i       (assoc_start_i),
     .det_stored_i       (det_stored_i),
     .slot_valid_i       (slot_valid_i),
+    .first_i            (part_first),
+    .last_i             (part_last),
     .start_i            (match_start),
     .client_i           (ClientWidth'(match_client)),
-    .first_i            (partition_i[match_client].first),
-    .last_i             (partition_i[match_client].last),
     .ending_o           (match_ending),
     .done_o             (match_done),
     .more_o             (match_more),

@@ -14,12 +14,12 @@ module ovf_gate_match
   input  logic [             Cfg.Clients-1:0] pass_start_i,
   input  logic [           DetCountWidth-1:0] det_stored_i   [Cfg.Clients],
   input  logic [              Cfg.Tracks-1:0] slot_valid_i,
+  input  logic [               SlotWidth-1:0] first_i        [Cfg.Clients],
+  input  logic [               SlotWidth-1:0] last_i         [Cfg.Clients],
 
   // Steps, started as the engine accepts them
   input  logic                                start_i,
   input  logic [             ClientWidth-1:0] client_i,
-  input  logic [               SlotWidth-1:0] first_i,
-  input  logic [               SlotWidth-1:0] last_i,
   output logic                                ending_o,       // done_o follows
   output logic                                done_o,
   output logic                                more_o,
@@ -91,10 +91,9 @@ module ovf_gate_match
   end
 
   if (SlotBits < SlotWidth) begin : g_upper_slot
-    logic [3*(SlotWidth-SlotBits)-1:0] unused_slot;
+    logic [2*(SlotWidth-SlotBits)-1:0] unused_slot;
 
-    assign unused_slot = {first_i[SlotWidth-1:SlotBits], slot_reset_slot_i[SlotWidth-1:SlotBits],
-                          list_slot_i[SlotWidth-1:SlotBits]};
+    assign unused_slot = {slot_reset_slot_i[SlotWidth-1:SlotBits], list_slot_i[SlotWidth-1:SlotBits]};
   end
 
   if (DetAddrBits < DetWidth) begin : g_upper_det
@@ -139,38 +138,99 @@ module ovf_gate_match
   prefetch_state_e   next_word_q;
   ovf_list_word_t    next_word_q_data;
 
-  // LOWEST FREE SLOT
-  // The start cycle searches with the partition of the step just accepted.
-  logic [Tracks-1:0]    lower_mask;
-  logic [Tracks-1:0]    lower;
-  logic [SlotWidth-1:0] last;
-  logic                 free_found;
-  logic [SlotBits-1:0]  free_index;
-  logic                 free_ok;
-  logic [SlotWidth-1:0] free_slot;
+  // PARTITIONS
+  // A commit changes a partition only while its client is idle, so this
+  // copy is never one cycle late at a step start.
+  logic [SlotWidth-1:0] part_first_q [Clients];
+  logic [SlotWidth-1:0] part_last_q  [Clients];
 
-  assign lower = (state_q == MatchIdle) ? lower_mask : lower_q;
-  assign last  = (state_q == MatchIdle) ? last_i : last_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_first_q <= '{default: '0};
+      part_last_q  <= '{default: '0};
+    end else begin
+      part_first_q <= first_i;
+      part_last_q  <= last_i;
+    end
+  end
 
-  ovf_prio_enc #(
-    .Width (Tracks)
-  ) u_free_enc (
-    .bits_i  (free_q & slot_valid_i),
-    .mask_i  (lower),
-    .valid_o (free_found),
-    .index_o (free_index)
-  );
+  // LOWEST FREE SLOT OF EACH CLIENT
+  // Each client's search runs on the next state of the free bits and is
+  // registered, so a step start and every list request only pick a result
+  // from flops. Slots at or above the first slot of the partition come from
+  // a compare of the upper slot bits per group of 32 and a short shift
+  // inside the group. Partitions do not overlap, so a slot past the
+  // client's last belongs to another client.
+  localparam int unsigned GroupBits = 5;
+  localparam int unsigned Groups    = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
 
-  // Partitions do not overlap, so a slot past the client's last belongs to
-  // another client.
-  assign free_slot = SlotWidth'(free_index);
-  assign free_ok   = free_found && (free_slot <= last);
+  logic [Tracks-1:0]    free_next;
+  logic [Tracks-1:0]    part_lower   [Clients];
+  logic [Clients-1:0]   part_found;
+  logic [SlotBits-1:0]  part_index   [Clients];
+  logic [Clients-1:0]   part_free_ok;
+  logic [Clients-1:0]   free_ok_q;
+  logic [SlotBits-1:0]  free_index_q [Clients];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_part
+    logic [(1 << GroupBits)-1:0]    low_mask;
+    logic [SlotWidth-GroupBits-1:0] first_group;
+
+    assign first_group = part_first_q[c][SlotWidth-1:GroupBits];
+    assign low_mask    = {(1 << GroupBits){1'b1}} << part_first_q[c][GroupBits-1:0];
+
+    for (genvar g = 0; g < Groups; g++) begin : g_lower
+      for (genvar b = 0; b < (1 << GroupBits) && g * (1 << GroupBits) + b < Tracks; b++) begin : g_bit
+        if (g == 0) begin : g_first
+          assign part_lower[c][b] = first_group == '0 && low_mask[b];
+        end else begin : g_later
+          assign part_lower[c][g*(1<<GroupBits)+b] = (32'(first_group) < g)
+                                                  || (32'(first_group) == g && low_mask[b]);
+        end
+      end
+    end
+
+    ovf_prio_enc #(
+      .Width (Tracks)
+    ) u_free_enc (
+      .bits_i  (free_next & slot_valid_i),
+      .mask_i  (part_lower[c]),
+      .valid_o (part_found[c]),
+      .index_o (part_index[c])
+    );
+
+    assign part_free_ok[c] = part_found[c] && SlotWidth'(part_index[c]) <= part_last_q[c];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_ok_q    <= '0;
+      free_index_q <= '{default: '0};
+    end else begin
+      free_ok_q    <= part_free_ok;
+      free_index_q <= part_index;
+    end
+  end
+
+  // The start cycle reads the result of the client just accepted, every
+  // other cycle the one of the step's client.
+  logic [ClientBits-1:0] start_client;
+  logic                  start_free_ok;
+  logic                  step_free_ok;
+  logic [SlotBits-1:0]   free_index;
+  logic                  free_ok;
+  logic [SlotWidth-1:0]  free_slot;
+
+  assign start_client  = client_i[ClientBits-1:0];
+  assign start_free_ok = free_ok_q[start_client];
+  assign step_free_ok  = free_ok_q[client_q];
+  assign free_ok       = (state_q == MatchIdle) ? start_free_ok : step_free_ok;
+  assign free_index    = (state_q == MatchIdle) ? free_index_q[start_client] : free_index_q[client_q];
+  assign free_slot     = SlotWidth'(free_index);
 
   // START
-  logic [ClientBits-1:0] start_client;
-  logic                  start_resume;
+  logic start_resume;
 
-  assign start_client = client_i[ClientBits-1:0];
   assign start_resume = start_i && resume_valid_q[start_client];
 
   // HELD BITS
@@ -268,7 +328,7 @@ module ovf_gate_match
   assign find_new        = go_find && prefetch_q == PrefetchNone && free_ok;
 
   // The list port is idle while a proposal waits for its holder
-  assign prefetch_issue = prefetch_q == PrefetchNone && free_ok
+  assign prefetch_issue = prefetch_q == PrefetchNone && step_free_ok
                        && state_q inside {MatchListWait, MatchPropose, MatchHoldWait};
 
   // Only the last word of a list holds an entry marked last
@@ -374,29 +434,6 @@ module ovf_gate_match
     );
   end
 
-  // PARTITION START MASK
-  // Slots at or above the first slot of the partition, from a compare of
-  // the upper slot bits per group of 32 and a short shift inside the group
-  localparam int unsigned GroupBits = 5;
-  localparam int unsigned Groups    = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
-
-  logic [(1 << GroupBits)-1:0]   low_mask;
-  logic [SlotWidth-GroupBits-1:0] first_group;
-
-  assign first_group = first_i[SlotWidth-1:GroupBits];
-  assign low_mask    = {(1 << GroupBits){1'b1}} << first_i[GroupBits-1:0];
-
-  for (genvar g = 0; g < Groups; g++) begin : g_lower
-    for (genvar b = 0; b < (1 << GroupBits) && g * (1 << GroupBits) + b < Tracks; b++) begin : g_bit
-      if (g == 0) begin : g_first
-        assign lower_mask[b] = first_group == '0 && low_mask[b];
-      end else begin : g_later
-        assign lower_mask[g*(1<<GroupBits)+b] = (32'(first_group) < g)
-                                             || (32'(first_group) == g && low_mask[b]);
-      end
-    end
-  end
-
   // STEP SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,8 +521,8 @@ module ovf_gate_match
         MatchIdle: begin
           if (start_i) begin
             client_q <= start_client;
-            last_q   <= last_i;
-            lower_q  <= lower_mask;
+            last_q   <= part_last_q[start_client];
+            lower_q  <= part_lower[start_client];
             count_q  <= '0;
             more_q   <= 1'b0;
             rescan_q <= 1'b0;
@@ -529,7 +566,7 @@ module ovf_gate_match
             more_q        <= 1'b1;
             state_q       <= MatchEnd;
           end else if (step_full) begin
-            more_q  <= !decide_find || free_ok || prefetch_q != PrefetchNone;
+            more_q  <= !decide_find || step_free_ok || prefetch_q != PrefetchNone;
             state_q <= MatchEnd;
           end else if (decide_same) begin
             pos_q   <= next_pos;
@@ -576,7 +613,8 @@ module ovf_gate_match
   logic decide_end;
 
   assign decide_end = decide_rescan || step_full
-                   || !(decide_same || decide_displaced || find_prefetched || find_issued || find_new);
+                   || !(decide_same || decide_displaced
+                        || (decide_find && (prefetch_q != PrefetchNone || step_free_ok)));
 
   assign ending_o      = (decide && decide_end) || state_q == MatchEmpty;
   assign done_o        = state_q == MatchEnd;
@@ -642,23 +680,31 @@ module ovf_gate_match
 
   assign give_back = state_q == MatchEnd && prefetch_q != PrefetchNone;
 
+  always_comb begin
+    free_next = free_q;
+    if (take_free) begin
+      free_next[take_index] = 1'b0;
+    end
+    if (give_back) begin
+      free_next[prefetch_slot_q[SlotBits-1:0]] = 1'b1;
+    end
+    if (list_ready_i) begin
+      free_next[list_index] = list_filled_i;
+    end
+    if (slot_reset_i) begin
+      free_next[reset_index] = 1'b0;
+    end
+  end
+
+  // A slot that is no longer valid drops its fresh list here, so the search
+  // needs no valid bits. A slot becomes valid again only by a birth, which
+  // resets its bit first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q  <= '0;
       holds_q <= '0;
     end else begin
-      if (take_free) begin
-        free_q[take_index] <= 1'b0;
-      end
-      if (give_back) begin
-        free_q[prefetch_slot_q[SlotBits-1:0]] <= 1'b1;
-      end
-      if (list_ready_i) begin
-        free_q[list_index] <= list_filled_i;
-      end
-      if (slot_reset_i) begin
-        free_q[reset_index] <= 1'b0;
-      end
+      free_q <= free_next & slot_valid_i;
 
       if (decide && displaces) begin
         holds_q[lose_index] <= 1'b0;
@@ -762,6 +808,10 @@ module ovf_gate_match
   a_one_holder_port_use: assert property (!(hold_rd_now && wr_now));
   a_one_list_read: assert property (!(prefetch_issue && next_word_issue));
   a_next_word_of_proposer: assert property (next_word_now |-> next_word[0].key.addr != offer_q.key.addr);
+  a_searched_valid: assert property (take_free |-> slot_valid_i[take_index]);
+  a_step_partition: assert property (state_q != MatchIdle
+                                     |-> lower_q == part_lower[client_q]
+                                     && last_q == part_last_q[client_q]);
   a_prefetch_free: assert property (prefetch_q != PrefetchNone |-> !free_q[prefetch_slot_q[SlotBits-1:0]]
                                     && !holds_q[prefetch_slot_q[SlotBits-1:0]]);
 
@@ -789,6 +839,32 @@ module ovf_gate_match
   a_offer_held_bit: assert property (state_q inside {MatchHoldWait, MatchDecide}
                                      |-> held_q == held_bits_q[client_q][offer_q.key.addr[DetAddrBits-1:0]]);
 
+  // Registered results against a direct search of the free bits
+  for (genvar c = 0; c < Clients; c++) begin : g_search_check
+    logic                 found;
+    logic [SlotBits-1:0]  lowest;
+    logic [SlotWidth-1:0] first;
+    logic [SlotWidth-1:0] last;
+
+    assign first = part_first_q[c];
+    assign last  = part_last_q[c];
+
+    always_comb begin
+      found  = 1'b0;
+      lowest = '0;
+      for (int s = Tracks - 1; s >= 0; s--) begin
+        if (free_q[s] && 32'(s) >= 32'(first) && 32'(s) <= 32'(last)) begin
+          found  = 1'b1;
+          lowest = SlotBits'(s);
+        end
+      end
+    end
+
+    a_search_current: assert property ($stable(first) && $stable(last)
+                                       |-> free_ok_q[c] == found
+                                       && (!found || free_index_q[c] == lowest));
+  end
+
   for (genvar c = 0; c < Clients; c++) begin : g_resume_check
     logic [SlotBits-1:0] resume_index;
 
@@ -798,7 +874,11 @@ module ovf_gate_match
                                           && (client_q != ClientBits'(c)
                                               || state_q inside {MatchIdle, MatchEnd}));
     a_resume_in_partition: assert property (start_i && start_client == ClientBits'(c) && resume_valid_q[c]
-                                            |-> lower_mask[resume_index] && resume_slot_q[c] <= last_i);
+                                            |-> part_lower[c][resume_index]
+                                            && resume_slot_q[c] <= part_last_q[c]);
+    a_partition_settled: assert property (start_i && start_client == ClientBits'(c)
+                                          |-> part_first_q[c] == first_i[c]
+                                          && part_last_q[c] == last_i[c]);
   end
 
   // Holder entries of the step's client, with a write still on its way

@@ -20,8 +20,8 @@ module tb_gate_match;
   logic           [    Cfg.Tracks-1:0] slot_valid;
   logic                                start;
   logic           [   ClientWidth-1:0] client;
-  logic           [     SlotWidth-1:0] first_slot;
-  logic           [     SlotWidth-1:0] last_slot;
+  logic           [     SlotWidth-1:0] first_slot        [Cfg.Clients];
+  logic           [     SlotWidth-1:0] last_slot         [Cfg.Clients];
   logic                                done;
   logic                                more;
   logic                                rescan;
@@ -136,8 +136,8 @@ module tb_gate_match;
     pass_start      = '0;
     start           = 1'b0;
     client          = '0;
-    first_slot      = '0;
-    last_slot       = '0;
+    first_slot      = '{default: '0};
+    last_slot       = '{default: '0};
     slot_reset      = 1'b0;
     slot_reset_slot = '0;
     list_ready      = 1'b0;
@@ -234,6 +234,7 @@ module tb_gate_match;
 
     // Slot events of PREDICT, then the GATE pass
     det_stored[0] = DetCountWidth'(set_dets);
+    last_slot[0]  = SlotWidth'(set_tracks - 1);
     slot_valid    = '0;
     for (int s = 0; s < set_tracks; s++) slot_valid[s] = 1'b1;
     for (int s = 0; s < Cfg.Tracks; s++) begin
@@ -263,10 +264,8 @@ module tb_gate_match;
     finished       = 1'b0;
     while (!finished) begin
       repeat (StartGap) @(negedge clk);
-      start      = 1'b1;
-      client     = '0;
-      first_slot = '0;
-      last_slot  = SlotWidth'(set_tracks - 1);
+      start  = 1'b1;
+      client = '0;
       @(negedge clk);
       start  = 1'b0;
       cycles = 0;

@@ -52,11 +52,13 @@ module ovf_gate_match_fv
   logic [DetCountWidth-1:0] det_stored       [2];
 
   // Each client owns two slots
-  logic [SlotWidth-1:0] first;
-  logic [SlotWidth-1:0] last;
+  logic [SlotWidth-1:0] first [2];
+  logic [SlotWidth-1:0] last  [2];
 
-  assign first         = client_i ? SlotWidth'(2) : SlotWidth'(0);
-  assign last          = client_i ? SlotWidth'(3) : SlotWidth'(1);
+  assign first[0]      = SlotWidth'(0);
+  assign last[0]       = SlotWidth'(1);
+  assign first[1]      = SlotWidth'(2);
+  assign last[1]       = SlotWidth'(3);
   assign det_stored[0] = DetCountWidth'(4);
   assign det_stored[1] = DetCountWidth'(4);
 
@@ -69,10 +71,10 @@ module ovf_gate_match_fv
     .pass_start_i      (pass_start_i),
     .det_stored_i      (det_stored),
     .slot_valid_i      (slot_valid_i),
-    .start_i           (start_i),
-    .client_i          (ClientWidth'(client_i)),
     .first_i           (first),
     .last_i            (last),
+    .start_i           (start_i),
+    .client_i          (ClientWidth'(client_i)),
     .ending_o          (ending),
     .done_o            (done),
     .more_o            (more),
@@ -243,6 +245,7 @@ module ovf_gate_match_fv
   logic held_named;
   logic held_distinct;
   logic free_not_holding;
+  logic search_current;
   logic shadow_stored;
   logic stored_shadow;
 
@@ -300,6 +303,19 @@ module ovf_gate_match_fv
     end
 
     free_not_holding = (u_match.free_q & u_match.holds_q) == '0;
+
+    // Registered free slot search of each client
+    search_current = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      harness_agrees &= u_match.part_first_q[c] == first[c] && u_match.part_last_q[c] == last[c];
+      if (u_match.free_q[2*c]) begin
+        search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == 2'(2 * c);
+      end else if (u_match.free_q[2*c+1]) begin
+        search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == 2'(2 * c + 1);
+      end else begin
+        search_current &= !u_match.free_ok_q[c];
+      end
+    end
 
     // Offer and holder read
     offer_held_bit = !(state inside {StateHoldWait, StateDecide})
@@ -360,6 +376,7 @@ module ovf_gate_match_fv
       assert (prefetch_free);
       assert (resume_holds_none);
       assert (free_not_holding);
+      assert (search_current);
       assert (offer_held_bit);
       assert (offer_stored);
       assert (holder_read);
