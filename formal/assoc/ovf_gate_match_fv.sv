@@ -105,13 +105,16 @@ module ovf_gate_match_fv
   // STEPS OF ONE ENGINE
   // Steps run one at a time, so nothing else reaches the unit during an
   // ASSOC step. start_i is the engine's accept, which comes one cycle after
-  // the previous step ended at the earliest. A list is scanned only for a slot that holds nothing, before
+  // the previous step ended at the earliest, and neither it nor a list
+  // comes in the first cycle after reset, before the unit has copied the
+  // partitions. A list is scanned only for a slot that holds nothing, before
   // the first ASSOC step of a pass or as the rescan an ASSOC step asked for.
   // BIRTH steps follow the last ASSOC step of a
   // pass, and a PREDICT that drops a hold belongs to the next frame, whose
   // GATE pass starts before its first ASSOC step. List contents are free
   // apart from small distances, which are never NaN.
   logic       start_q = 1'b1;
+  logic       settled_q;   // the unit's partition copy is loaded
   logic       busy_q;
   logic       step_client_q;
   logic [1:0] born_q;      // BIRTH steps have begun in this pass
@@ -121,6 +124,14 @@ module ovf_gate_match_fv
   logic [1:0] rescan_slot_q [2];
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,7 +182,8 @@ module ovf_gate_match_fv
     if (start_q) begin
       assume (!rst_ni);
     end
-    assume (!start_i || (!busy_q && !born_q[client_i] && !predicted_q[client_i]));
+    assume (!start_i || (settled_q && !busy_q && !born_q[client_i] && !predicted_q[client_i]));
+    assume (!list_ready_i || settled_q);
     if (busy_q || start_i) begin
       assume (!slot_reset_i && !list_ready_i && !birth_i);
       assume (client_clear_i == '0 && pass_start_i == '0);
@@ -307,7 +319,11 @@ module ovf_gate_match_fv
     // Registered free slot search of each client
     search_current = 1'b1;
     for (int c = 0; c < 2; c++) begin
-      harness_agrees &= u_match.part_first_q[c] == first[c] && u_match.part_last_q[c] == last[c];
+      if (settled_q) begin
+        harness_agrees &= u_match.part_first_q[c] == first[c] && u_match.part_last_q[c] == last[c];
+      end else begin
+        harness_agrees &= !busy_q && u_match.free_q == '0 && u_match.free_ok_q == '0;
+      end
       if (u_match.free_q[2*c]) begin
         search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == 2'(2 * c);
       end else if (u_match.free_q[2*c+1]) begin
