@@ -165,6 +165,7 @@ module ovf_gate_match
   localparam int unsigned Groups    = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
 
   logic [Tracks-1:0]    free_next;
+  logic [Tracks-1:0]    free_search;
   logic [Tracks-1:0]    part_lower   [Clients];
   logic [Clients-1:0]   part_found;
   logic [SlotBits-1:0]  part_index   [Clients];
@@ -193,7 +194,7 @@ module ovf_gate_match
     ovf_prio_enc #(
       .Width (Tracks)
     ) u_free_enc (
-      .bits_i  (free_next & slot_valid_i),
+      .bits_i  (free_search & slot_valid_i),
       .mask_i  (part_lower[c]),
       .valid_o (part_found[c]),
       .index_o (part_index[c])
@@ -216,17 +217,15 @@ module ovf_gate_match
   // other cycle the one of the step's client.
   logic [ClientBits-1:0] start_client;
   logic                  start_free_ok;
+  logic [SlotBits-1:0]   start_index;
   logic                  step_free_ok;
-  logic [SlotBits-1:0]   free_index;
-  logic                  free_ok;
-  logic [SlotWidth-1:0]  free_slot;
+  logic [SlotBits-1:0]   step_index;
 
   assign start_client  = client_i[ClientBits-1:0];
   assign start_free_ok = free_ok_q[start_client];
+  assign start_index   = free_index_q[start_client];
   assign step_free_ok  = free_ok_q[client_q];
-  assign free_ok       = (state_q == MatchIdle) ? start_free_ok : step_free_ok;
-  assign free_index    = (state_q == MatchIdle) ? free_index_q[start_client] : free_index_q[client_q];
-  assign free_slot     = SlotWidth'(free_index);
+  assign step_index    = free_index_q[client_q];
 
   // START
   logic start_resume;
@@ -306,6 +305,9 @@ module ovf_gate_match
   logic decide;
   logic go_same;
   logic go_find;
+  logic start_take;          // a step starts on the lowest free slot
+  logic start_taken_q;
+  logic step_take;
   logic find_prefetched;     // the prefetched word is at hand
   logic find_issued;         // the prefetched word arrives next cycle
   logic find_new;            // no prefetch, the lowest free slot is read
@@ -320,16 +322,22 @@ module ovf_gate_match
 
   assign decide  = state_q == MatchDecide;
   assign go_same = decide && decide_same && !step_full;
-  assign go_find = (decide && decide_find && !step_full) || (start_i && !start_resume);
+  assign go_find = decide && decide_find && !step_full;
 
   assign prefetch_word   = (prefetch_q == PrefetchReady) ? prefetch_word_q : list_data_i;
   assign find_prefetched = go_find && prefetch_q inside {PrefetchArrive, PrefetchReady};
   assign find_issued     = go_find && prefetch_q == PrefetchIssued;
-  assign find_new        = go_find && prefetch_q == PrefetchNone && free_ok;
+  assign find_new        = go_find && prefetch_q == PrefetchNone && step_free_ok;
 
-  // The list port is idle while a proposal waits for its holder
-  assign prefetch_issue = prefetch_q == PrefetchNone && step_free_ok
+  // The list port is idle while a proposal waits for its holder. The search
+  // leaves out the slot taken by a step start, to keep the accept off the
+  // search, so its result is one cycle late in the cycle after that start.
+  // The prefetch waits for one cycle then, and its word still arrives
+  // before the first decision.
+  assign start_take     = start_i && !start_resume && start_free_ok;
+  assign prefetch_issue = prefetch_q == PrefetchNone && step_free_ok && !start_taken_q
                        && state_q inside {MatchListWait, MatchPropose, MatchHoldWait};
+  assign step_take      = find_new || prefetch_issue;
 
   // Only the last word of a list holds an entry marked last
   always_comb begin
@@ -346,31 +354,59 @@ module ovf_gate_match
                         && next_word_q inside {PrefetchArrive, PrefetchReady};
   assign next_word_soon  = go_same && !same_word && next_word_q == PrefetchIssued;
 
-  // List reads: the next word of the proposer, a displaced holder's word or
-  // the first word of the lowest free slot
+  // List reads of a step: the next word of the proposer, a displaced
+  // holder's word or the first word of the lowest free slot
+  logic                     step_req;
+  logic [SlotWidth-1:0]     step_slot;
+  logic [ListWordWidth-1:0] step_word;
+
   always_comb begin
-    list_req_o  = 1'b0;
-    list_slot_o = slot_q;
-    list_word_o = ListWordWidth'(next_pos >> WordPosWidth);
-    if (start_resume) begin
-      list_req_o  = 1'b1;
-      list_slot_o = resume_slot_q[start_client];
-      list_word_o = ListWordWidth'(resume_pos_q[start_client] >> WordPosWidth);
-    end else if (find_new || prefetch_issue) begin
-      list_req_o  = 1'b1;
-      list_slot_o = free_slot;
-      list_word_o = '0;
+    step_req  = 1'b0;
+    step_slot = slot_q;
+    step_word = ListWordWidth'(next_pos >> WordPosWidth);
+    if (step_take) begin
+      step_req  = 1'b1;
+      step_slot = SlotWidth'(step_index);
+      step_word = '0;
     end else if (next_word_issue) begin
-      list_req_o  = 1'b1;
-      list_word_o = ListWordWidth'((pos_q >> WordPosWidth) + 1'b1);
+      step_req  = 1'b1;
+      step_word = ListWordWidth'((pos_q >> WordPosWidth) + 1'b1);
     end else if (go_same && !same_word && next_word_q == PrefetchNone) begin
-      list_req_o  = 1'b1;
+      step_req  = 1'b1;
     end else if (decide && decide_displaced && !step_full) begin
-      list_req_o  = 1'b1;
-      list_slot_o = holder_q.slot;
-      list_word_o = ListWordWidth'(holder_next_pos >> WordPosWidth);
+      step_req  = 1'b1;
+      step_slot = holder_q.slot;
+      step_word = ListWordWidth'(holder_next_pos >> WordPosWidth);
     end
   end
+
+  // The first read of a step, its resume point or its lowest free slot, is
+  // ready for every client, and the accepted client is picked last. Only
+  // that multiplexer lies between the accept and the list ports.
+  logic [Clients-1:0]       client_req;
+  logic [SlotWidth-1:0]     client_slot [Clients];
+  logic [ListWordWidth-1:0] client_word [Clients];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_first_read
+    always_comb begin
+      client_req[c]  = step_req;
+      client_slot[c] = step_slot;
+      client_word[c] = step_word;
+      if (state_q == MatchIdle) begin
+        client_req[c]  = resume_valid_q[c] || free_ok_q[c];
+        client_slot[c] = SlotWidth'(free_index_q[c]);
+        client_word[c] = '0;
+        if (resume_valid_q[c]) begin
+          client_slot[c] = resume_slot_q[c];
+          client_word[c] = ListWordWidth'(resume_pos_q[c] >> WordPosWidth);
+        end
+      end
+    end
+  end
+
+  assign list_req_o  = client_req[start_client] && (start_i || state_q != MatchIdle);
+  assign list_slot_o = client_slot[start_client];
+  assign list_word_o = client_word[start_client];
 
   // Holder reads of the offered detection. A win whose next offer is read
   // in the same cycle writes one cycle later, and a read of the detection
@@ -454,6 +490,7 @@ module ovf_gate_match
       wr_data_q       <= '0;
       rescan_q        <= 1'b0;
       rescan_slot_q   <= '0;
+      start_taken_q   <= 1'b0;
       prefetch_q      <= PrefetchNone;
       prefetch_slot_q <= '0;
       prefetch_word_q <= '0;
@@ -478,12 +515,14 @@ module ovf_gate_match
         wr_data_q <= hold_wdata;
       end
 
+      start_taken_q <= start_take;
+
       // Prefetch of the lowest free slot
       unique case (prefetch_q)
         PrefetchNone: begin
           if (prefetch_issue) begin
             prefetch_q      <= PrefetchIssued;
-            prefetch_slot_q <= free_slot;
+            prefetch_slot_q <= SlotWidth'(step_index);
           end
         end
         PrefetchIssued: prefetch_q <= PrefetchArrive;
@@ -530,8 +569,8 @@ module ovf_gate_match
               slot_q  <= resume_slot_q[start_client];
               pos_q   <= resume_pos_q[start_client];
               state_q <= MatchListWait;
-            end else if (free_ok) begin
-              slot_q  <= free_slot;
+            end else if (start_free_ok) begin
+              slot_q  <= SlotWidth'(start_index);
               pos_q   <= '0;
               state_q <= MatchListWait;
             end else begin
@@ -594,7 +633,7 @@ module ovf_gate_match
             pos_q   <= '0;
             state_q <= MatchPropose;
           end else if (find_new) begin
-            slot_q  <= free_slot;
+            slot_q  <= SlotWidth'(step_index);
             pos_q   <= '0;
             state_q <= MatchListWait;
           end else begin
@@ -662,17 +701,15 @@ module ovf_gate_match
   // SLOT BIT UPDATES
   logic [SlotBits-1:0] reset_index;
   logic [SlotBits-1:0] list_index;
-  logic [SlotBits-1:0] take_index;
   logic [SlotBits-1:0] win_index;
   logic [SlotBits-1:0] lose_index;
   logic                take_free;
 
   assign reset_index = slot_reset_slot_i[SlotBits-1:0];
   assign list_index  = list_slot_i[SlotBits-1:0];
-  assign take_index  = free_index;
   assign win_index   = slot_q[SlotBits-1:0];
   assign lose_index  = holder_q.slot[SlotBits-1:0];
-  assign take_free   = find_new || prefetch_issue;
+  assign take_free   = start_take || step_take;
 
   // A GATE list written behind its step end can land in the cycle in which
   // another client's step resets a slot, so every source writes its own bit.
@@ -680,19 +717,28 @@ module ovf_gate_match
 
   assign give_back = state_q == MatchEnd && prefetch_q != PrefetchNone;
 
+  // The search reads every update but the take of a step start
   always_comb begin
-    free_next = free_q;
-    if (take_free) begin
-      free_next[take_index] = 1'b0;
+    free_next   = free_q;
+    free_search = free_q;
+    if (start_take) begin
+      free_next[start_index] = 1'b0;
+    end
+    if (step_take) begin
+      free_next[step_index]   = 1'b0;
+      free_search[step_index] = 1'b0;
     end
     if (give_back) begin
-      free_next[prefetch_slot_q[SlotBits-1:0]] = 1'b1;
+      free_next[prefetch_slot_q[SlotBits-1:0]]   = 1'b1;
+      free_search[prefetch_slot_q[SlotBits-1:0]] = 1'b1;
     end
     if (list_ready_i) begin
-      free_next[list_index] = list_filled_i;
+      free_next[list_index]   = list_filled_i;
+      free_search[list_index] = list_filled_i;
     end
     if (slot_reset_i) begin
-      free_next[reset_index] = 1'b0;
+      free_next[reset_index]   = 1'b0;
+      free_search[reset_index] = 1'b0;
     end
   end
 
@@ -808,7 +854,8 @@ module ovf_gate_match
   a_one_holder_port_use: assert property (!(hold_rd_now && wr_now));
   a_one_list_read: assert property (!(prefetch_issue && next_word_issue));
   a_next_word_of_proposer: assert property (next_word_now |-> next_word[0].key.addr != offer_q.key.addr);
-  a_searched_valid: assert property (take_free |-> slot_valid_i[take_index]);
+  a_searched_valid: assert property (start_take |-> slot_valid_i[start_index]);
+  a_step_searched_valid: assert property (step_take |-> slot_valid_i[step_index]);
   a_step_partition: assert property (state_q != MatchIdle
                                      |-> lower_q == part_lower[client_q]
                                      && last_q == part_last_q[client_q]);
@@ -861,6 +908,7 @@ module ovf_gate_match
     end
 
     a_search_current: assert property ($stable(first) && $stable(last)
+                                       && !(start_taken_q && client_q == ClientBits'(c))
                                        |-> free_ok_q[c] == found
                                        && (!found || free_index_q[c] == lowest));
   end

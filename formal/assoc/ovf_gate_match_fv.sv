@@ -316,7 +316,8 @@ module ovf_gate_match_fv
 
     free_not_holding = (u_match.free_q & u_match.holds_q) == '0;
 
-    // Registered free slot search of each client
+    // Registered free slot search of each client. The result of the step's
+    // client is not read in the cycle after a step start took a slot.
     search_current = 1'b1;
     for (int c = 0; c < 2; c++) begin
       if (settled_q) begin
@@ -324,7 +325,9 @@ module ovf_gate_match_fv
       end else begin
         harness_agrees &= !busy_q && u_match.free_q == '0 && u_match.free_ok_q == '0;
       end
-      if (u_match.free_q[2*c]) begin
+      if (u_match.start_taken_q && client == 1'(c)) begin
+        search_current &= state == StateListWait;
+      end else if (u_match.free_q[2*c]) begin
         search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == 2'(2 * c);
       end else if (u_match.free_q[2*c+1]) begin
         search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == 2'(2 * c + 1);
