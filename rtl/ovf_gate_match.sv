@@ -886,7 +886,8 @@ module ovf_gate_match
   a_offer_held_bit: assert property (state_q inside {MatchHoldWait, MatchDecide}
                                      |-> held_q == held_bits_q[client_q][offer_q.key.addr[DetAddrBits-1:0]]);
 
-  // Registered results against a direct search of the free bits
+  // Registered results against a direct search of the free bits, apart
+  // from the slot that a step start has just taken
   for (genvar c = 0; c < Clients; c++) begin : g_search_check
     logic                 found;
     logic [SlotBits-1:0]  lowest;
@@ -908,7 +909,8 @@ module ovf_gate_match
     end
 
     a_search_current: assert property ($stable(first) && $stable(last)
-                                       && !(start_taken_q && client_q == ClientBits'(c))
+                                       && !(start_taken_q && 32'(slot_q) >= 32'(first)
+                                            && 32'(slot_q) <= 32'(last))
                                        |-> free_ok_q[c] == found
                                        && (!found || free_index_q[c] == lowest));
   end
