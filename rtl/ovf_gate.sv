@@ -259,6 +259,9 @@ module ovf_gate
   logic                     match_rescan;
   logic [SlotWidth-1:0]     match_rescan_slot;
   logic [ProposalWidth-1:0] match_proposals;
+  logic [Clients-1:0]       match_first_req;
+  logic [SlotWidth-1:0]     match_first_slot [Clients];
+  logic [ListWordWidth-1:0] match_first_word [Clients];
   logic                     match_list_req;
   logic [SlotWidth-1:0]     match_list_slot;
   logic [ListWordWidth-1:0] match_list_word;
@@ -310,6 +313,9 @@ module ovf_gate
     .list_ready_i       (list_ready),
     .list_slot_i        (step_q.slot),
     .list_filled_i      (cand_count != '0),
+    .first_req_o        (match_first_req),
+    .first_slot_o       (match_first_slot),
+    .first_word_o       (match_first_word),
     .list_req_o         (match_list_req),
     .list_slot_o        (match_list_slot),
     .list_word_o        (match_list_word),
@@ -337,16 +343,22 @@ module ovf_gate
   logic [ListWidth-1:0]    list_rdata;
   logic                    list_fsm_rd;
   logic                    list_fsm_wr;
+  logic                    match_first;   // first read of an ASSOC step
+  logic                    match_read;
 
   assign list_fsm_rd = (state_q == GateLoad && issued_q < words_q)
                     || state_q == GateBound || state_q == GateEntryRead;
   assign list_fsm_wr = store_busy_q && issued_q < count_words;
-  assign list_req    = match_list_req || list_fsm_rd || list_fsm_wr;
+  assign match_first = match_start && match_first_req[match_client];
+  assign match_read  = match_first || match_list_req;
+  assign list_req    = match_read || list_fsm_rd || list_fsm_wr;
   assign list_we     = list_fsm_wr;
-  assign list_slot   = match_list_req ? match_list_slot
+  assign list_slot   = match_first    ? match_first_slot[match_client]
+                     : match_list_req ? match_list_slot
                      : store_busy_q   ? store_slot_q
                      : step_q.slot;
-  assign list_word   = match_list_req ? match_list_word
+  assign list_word   = match_first    ? match_first_word[match_client]
+                     : match_list_req ? match_list_word
                      : (state_q == GateEntryRead) ? ListWordWidth'(pos_rdata_q >> WordPosWidth)
                      : (state_q == GateBound) ? ListWordWidth'(ListWords - 1)
                      : issued_q[ListWordWidth-1:0];
@@ -738,7 +750,7 @@ module ovf_gate
   a_start_when_idle: assert property (step_start_i && takes_part |-> state_q == GateIdle);
   a_rvalid_expected: assert property (trk_rvalid_i |-> state_q == GateRead && reads_back_q < reads_issued_q);
   a_one_det_reader: assert property (!(scan_rd_en && fsm_det_rd));
-  a_one_list_user: assert property (!(match_list_req && (list_fsm_rd || list_fsm_wr)));
+  a_one_list_user: assert property (!(match_read && (list_fsm_rd || list_fsm_wr)));
   a_batch_held: assert property (batch_valid_o && !batch_ack_i |=> batch_valid_o);
   a_dist_in_gate_step: assert property (dist_valid_i |-> state_q == GateScan);
   a_client_in_range: assert property (state_q != GateIdle |-> 32'(step_q.client) < Clients);
@@ -749,7 +761,7 @@ module ovf_gate
   a_match_stored: assert property (update_det_rd |-> 32'(held_key.addr) < 32'(det_stored_i[client]));
   a_writes_in_store: assert property (write_cursor_q || write_state_q |-> state_q == GateStore);
   a_store_count: assert property (store_busy_q |=> $stable(cand_count));
-  a_store_alone: assert property (store_busy_q |-> !list_fsm_rd && !match_list_req);
+  a_store_alone: assert property (store_busy_q |-> !list_fsm_rd && !match_read);
   a_match_accept_idle: assert property (match_start |-> !store_busy_q && state_q == GateIdle);
   a_match_done_in_step: assert property (match_done |-> state_q == GateMatch && done_q);
 `endif

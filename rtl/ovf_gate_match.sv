@@ -34,7 +34,11 @@ module ovf_gate_match
   input  logic [               SlotWidth-1:0] list_slot_i,
   input  logic                                list_filled_i,
 
-  // List store, read data two cycles after the request
+  // List store, read data two cycles after the request. The first read of
+  // a step is offered for every client and issued with the accept outside.
+  output logic [             Cfg.Clients-1:0] first_req_o,
+  output logic [               SlotWidth-1:0] first_slot_o   [Cfg.Clients],
+  output logic [           ListWordWidth-1:0] first_word_o   [Cfg.Clients],
   output logic                                list_req_o,
   output logic [               SlotWidth-1:0] list_slot_o,
   output logic [           ListWordWidth-1:0] list_word_o,
@@ -354,59 +358,36 @@ module ovf_gate_match
                         && next_word_q inside {PrefetchArrive, PrefetchReady};
   assign next_word_soon  = go_same && !same_word && next_word_q == PrefetchIssued;
 
-  // List reads of a step: the next word of the proposer, a displaced
-  // holder's word or the first word of the lowest free slot
-  logic                     step_req;
-  logic [SlotWidth-1:0]     step_slot;
-  logic [ListWordWidth-1:0] step_word;
-
-  always_comb begin
-    step_req  = 1'b0;
-    step_slot = slot_q;
-    step_word = ListWordWidth'(next_pos >> WordPosWidth);
-    if (step_take) begin
-      step_req  = 1'b1;
-      step_slot = SlotWidth'(step_index);
-      step_word = '0;
-    end else if (next_word_issue) begin
-      step_req  = 1'b1;
-      step_word = ListWordWidth'((pos_q >> WordPosWidth) + 1'b1);
-    end else if (go_same && !same_word && next_word_q == PrefetchNone) begin
-      step_req  = 1'b1;
-    end else if (decide && decide_displaced && !step_full) begin
-      step_req  = 1'b1;
-      step_slot = holder_q.slot;
-      step_word = ListWordWidth'(holder_next_pos >> WordPosWidth);
-    end
-  end
-
-  // The first read of a step, its resume point or its lowest free slot, is
-  // ready for every client, and the accepted client is picked last. Only
-  // that multiplexer lies between the accept and the list ports.
-  logic [Clients-1:0]       client_req;
-  logic [SlotWidth-1:0]     client_slot [Clients];
-  logic [ListWordWidth-1:0] client_word [Clients];
-
+  // First read of a step for each client: its resume point or its lowest
+  // free slot, from flops only
   for (genvar c = 0; c < Clients; c++) begin : g_first_read
-    always_comb begin
-      client_req[c]  = step_req;
-      client_slot[c] = step_slot;
-      client_word[c] = step_word;
-      if (state_q == MatchIdle) begin
-        client_req[c]  = resume_valid_q[c] || free_ok_q[c];
-        client_slot[c] = SlotWidth'(free_index_q[c]);
-        client_word[c] = '0;
-        if (resume_valid_q[c]) begin
-          client_slot[c] = resume_slot_q[c];
-          client_word[c] = ListWordWidth'(resume_pos_q[c] >> WordPosWidth);
-        end
-      end
-    end
+    assign first_req_o[c]  = resume_valid_q[c] || free_ok_q[c];
+    assign first_slot_o[c] = resume_valid_q[c] ? resume_slot_q[c] : SlotWidth'(free_index_q[c]);
+    assign first_word_o[c] = resume_valid_q[c] ? ListWordWidth'(resume_pos_q[c] >> WordPosWidth)
+                                               : '0;
   end
 
-  assign list_req_o  = client_req[start_client] && (start_i || state_q != MatchIdle);
-  assign list_slot_o = client_slot[start_client];
-  assign list_word_o = client_word[start_client];
+  // Later reads: the next word of the proposer, a displaced holder's word
+  // or the first word of the lowest free slot
+  always_comb begin
+    list_req_o  = 1'b0;
+    list_slot_o = slot_q;
+    list_word_o = ListWordWidth'(next_pos >> WordPosWidth);
+    if (step_take) begin
+      list_req_o  = 1'b1;
+      list_slot_o = SlotWidth'(step_index);
+      list_word_o = '0;
+    end else if (next_word_issue) begin
+      list_req_o  = 1'b1;
+      list_word_o = ListWordWidth'((pos_q >> WordPosWidth) + 1'b1);
+    end else if (go_same && !same_word && next_word_q == PrefetchNone) begin
+      list_req_o  = 1'b1;
+    end else if (decide && decide_displaced && !step_full) begin
+      list_req_o  = 1'b1;
+      list_slot_o = holder_q.slot;
+      list_word_o = ListWordWidth'(holder_next_pos >> WordPosWidth);
+    end
+  end
 
   // Holder reads of the offered detection. A win whose next offer is read
   // in the same cycle writes one cycle later, and a read of the detection

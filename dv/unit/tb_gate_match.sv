@@ -32,6 +32,9 @@ module tb_gate_match;
   logic                                list_ready;
   logic           [     SlotWidth-1:0] list_slot;
   logic                                list_filled;
+  logic           [   Cfg.Clients-1:0] first_read;
+  logic           [     SlotWidth-1:0] first_read_slot   [Cfg.Clients];
+  logic           [ ListWordWidth-1:0] first_read_word   [Cfg.Clients];
   logic                                list_req;
   logic           [     SlotWidth-1:0] list_req_slot;
   logic           [ ListWordWidth-1:0] list_req_word;
@@ -70,6 +73,9 @@ module tb_gate_match;
     .list_ready_i      (list_ready),
     .list_slot_i       (list_slot),
     .list_filled_i     (list_filled),
+    .first_req_o       (first_read),
+    .first_slot_o      (first_read_slot),
+    .first_word_o      (first_read_word),
     .list_req_o        (list_req),
     .list_slot_o       (list_req_slot),
     .list_word_o       (list_req_word),
@@ -91,14 +97,21 @@ module tb_gate_match;
   always #5 clk = ~clk;
 
   // LIST STORE
-  // Registered macro data, so the word arrives two cycles after the request
+  // Registered macro data, so the word arrives two cycles after the request.
+  // The first read of a step is issued with the accept.
   ovf_list_word_t list_store[Cfg.Tracks][ListWords];
   ovf_list_word_t read_stage;
 
   always_ff @(posedge clk) begin
-    if (list_req) read_stage <= list_store[list_req_slot][list_req_word];
+    if (start && first_read[client]) begin
+      read_stage <= list_store[first_read_slot[client]][first_read_word[client]];
+    end else if (list_req) begin
+      read_stage <= list_store[list_req_slot][list_req_word];
+    end
     list_data <= read_stage;
   end
+
+  a_one_read: assert property (@(posedge clk) disable iff (!rst_n) !(start && first_read[client] && list_req));
 
   // HELD POSITIONS
   int held_pos[Cfg.Tracks];

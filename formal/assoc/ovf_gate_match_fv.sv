@@ -39,6 +39,9 @@ module ovf_gate_match_fv
   logic                     rescan;
   logic [    SlotWidth-1:0] rescan_slot;
   logic [   CountWidth-1:0] proposals;
+  logic [              1:0] first_req;
+  logic [    SlotWidth-1:0] first_slot     [2];
+  logic [ListWordWidth-1:0] first_word     [2];
   logic                     list_req;
   logic [    SlotWidth-1:0] list_slot;
   logic [ListWordWidth-1:0] list_word;
@@ -86,6 +89,9 @@ module ovf_gate_match_fv
     .list_ready_i      (list_ready_i),
     .list_slot_i       (SlotWidth'(list_slot_i)),
     .list_filled_i     (list_filled_i),
+    .first_req_o       (first_req),
+    .first_slot_o      (first_slot),
+    .first_word_o      (first_word),
     .list_req_o        (list_req),
     .list_slot_o       (list_slot),
     .list_word_o       (list_word),
