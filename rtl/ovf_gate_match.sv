@@ -161,16 +161,15 @@ module ovf_gate_match
   // LOWEST FREE SLOT OF EACH CLIENT
   // Each client's search runs on the next state of the free bits and is
   // registered, so a step start and every list request only pick a result
-  // from flops. Slots at or above the first slot of the partition come from
-  // a compare of the upper slot bits per group of 32 and a short shift
-  // inside the group. Partitions do not overlap, so a slot past the
-  // client's last belongs to another client.
+  // from flops. The partition mask comes from a compare of the upper slot
+  // bits per group of 32 and a short shift inside the group.
   localparam int unsigned GroupBits = 5;
   localparam int unsigned Groups    = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
 
   logic [Tracks-1:0]    free_next;
   logic [Tracks-1:0]    free_search;
   logic [Tracks-1:0]    part_lower   [Clients];
+  logic [Tracks-1:0]    part_upper   [Clients];
   logic [Clients-1:0]   part_found;
   logic [SlotBits-1:0]  part_index   [Clients];
   logic [Clients-1:0]   part_free_ok;
@@ -179,18 +178,28 @@ module ovf_gate_match
 
   for (genvar c = 0; c < Clients; c++) begin : g_part
     logic [(1 << GroupBits)-1:0]    low_mask;
+    logic [(1 << GroupBits)-1:0]    high_mask;
     logic [SlotWidth-GroupBits-1:0] first_group;
+    logic [SlotWidth-GroupBits-1:0] last_group;
 
     assign first_group = part_first_q[c][SlotWidth-1:GroupBits];
+    assign last_group  = part_last_q[c][SlotWidth-1:GroupBits];
     assign low_mask    = {(1 << GroupBits){1'b1}} << part_first_q[c][GroupBits-1:0];
+    assign high_mask   = {(1 << GroupBits){1'b1}} >> ~part_last_q[c][GroupBits-1:0];
 
-    for (genvar g = 0; g < Groups; g++) begin : g_lower
+    for (genvar g = 0; g < Groups; g++) begin : g_range
       for (genvar b = 0; b < (1 << GroupBits) && g * (1 << GroupBits) + b < Tracks; b++) begin : g_bit
         if (g == 0) begin : g_first
           assign part_lower[c][b] = first_group == '0 && low_mask[b];
         end else begin : g_later
           assign part_lower[c][g*(1<<GroupBits)+b] = (32'(first_group) < g)
                                                   || (32'(first_group) == g && low_mask[b]);
+        end
+        if (g == (1 << (SlotWidth - GroupBits)) - 1) begin : g_top
+          assign part_upper[c][g*(1<<GroupBits)+b] = 32'(last_group) == g && high_mask[b];
+        end else begin : g_below
+          assign part_upper[c][g*(1<<GroupBits)+b] = (32'(last_group) > g)
+                                                  || (32'(last_group) == g && high_mask[b]);
         end
       end
     end
@@ -199,12 +208,12 @@ module ovf_gate_match
       .Width (Tracks)
     ) u_free_enc (
       .bits_i  (free_search & slot_valid_i),
-      .mask_i  (part_lower[c]),
+      .mask_i  (part_lower[c] & part_upper[c]),
       .valid_o (part_found[c]),
       .index_o (part_index[c])
     );
 
-    assign part_free_ok[c] = part_found[c] && SlotWidth'(part_index[c]) <= part_last_q[c];
+    assign part_free_ok[c] = part_found[c];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
