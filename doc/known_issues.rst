@@ -33,6 +33,14 @@ last database each reached, with parasitics estimated from placement.
   free-slot priority encoder to ``list_slot_o`` of ``ovf_gate_match``
   (-5.45 ns). Each needs a flop on one side or a port budget that the whole
   block shares, and the whole path is timed today only by ``make synth``.
+* ``ovf_gate_match`` has changed since that run so that no input reaches an
+  output without a flop. Each client's lowest free slot is searched on the
+  next state of the free bits and registered, and the first list read of an
+  ASSOC step is offered for every client from flops and picked by the accept
+  in ``ovf_gate``. Before placement (ORFS synthesis and OpenSTA with
+  ``syn/unit.sdc`` at the slow corner) its worst slack went from -5.14 ns
+  (total -332.3 ns) to +2.94 ns, with no path from an input to an output.
+  The unit has not been laid out again.
 * The minimum input delay of ``syn/unit.sdc`` is taken from an ideal clock,
   while the capturing flops see the clock tree, so the flow puts hold delay
   cells on nearly every input (3,222 in ``ovf_lane``, 2,040 in
@@ -73,12 +81,13 @@ Weaknesses
   budget of 50. The final run of ``make steps`` shows at most 50, but nothing
   keeps a turn boundary from falling between two births.
 * The worst path before placement (``make synth``, +0.170 ns at the slow
-  corner, 65 levels) now runs from the scheduler's turn flop through the
-  grant, the engine accept and the free-slot search of the matching unit to
-  the list SRAM address, because an ASSOC step reads its first list word in
-  the accept cycle. Wires after placement will likely make it fail. A flop
-  between the accept and the search would fix it at one cycle more per ASSOC
-  step.
+  corner, 65 levels) ran from the scheduler's turn flop through the grant,
+  the engine accept and the free-slot search of the matching unit to the
+  list SRAM address, because an ASSOC step reads its first list word in the
+  accept cycle. The accept now only picks the client's first read, which
+  waits in flops, in front of the list SRAM, and the search no longer
+  depends on it. ``make synth`` has not been run since, so the block's new
+  worst path is not known.
 * The synthesized design is about four times the 150,000 cells that the plan
   expected (611,704), mostly in the matrix engine and in the frame control
   of four clients with two frame contexts each (``make synth``, cells by unit
