@@ -20,8 +20,8 @@ module tb_gate_match;
   logic           [    Cfg.Tracks-1:0] slot_valid;
   logic                                start;
   logic           [   ClientWidth-1:0] client;
-  logic           [     SlotWidth-1:0] first_slot;
-  logic           [     SlotWidth-1:0] last_slot;
+  logic           [     SlotWidth-1:0] first_slot        [Cfg.Clients];
+  logic           [     SlotWidth-1:0] last_slot         [Cfg.Clients];
   logic                                done;
   logic                                more;
   logic                                rescan;
@@ -32,6 +32,9 @@ module tb_gate_match;
   logic                                list_ready;
   logic           [     SlotWidth-1:0] list_slot;
   logic                                list_filled;
+  logic           [   Cfg.Clients-1:0] first_read;
+  logic           [     SlotWidth-1:0] first_read_slot   [Cfg.Clients];
+  logic           [ ListWordWidth-1:0] first_read_word   [Cfg.Clients];
   logic                                list_req;
   logic           [     SlotWidth-1:0] list_req_slot;
   logic           [ ListWordWidth-1:0] list_req_word;
@@ -70,6 +73,9 @@ module tb_gate_match;
     .list_ready_i      (list_ready),
     .list_slot_i       (list_slot),
     .list_filled_i     (list_filled),
+    .first_req_o       (first_read),
+    .first_slot_o      (first_read_slot),
+    .first_word_o      (first_read_word),
     .list_req_o        (list_req),
     .list_slot_o       (list_req_slot),
     .list_word_o       (list_req_word),
@@ -91,14 +97,21 @@ module tb_gate_match;
   always #5 clk = ~clk;
 
   // LIST STORE
-  // Registered macro data, so the word arrives two cycles after the request
+  // Registered macro data, so the word arrives two cycles after the request.
+  // The first read of a step is issued with the accept.
   ovf_list_word_t list_store[Cfg.Tracks][ListWords];
   ovf_list_word_t read_stage;
 
   always_ff @(posedge clk) begin
-    if (list_req) read_stage <= list_store[list_req_slot][list_req_word];
+    if (start && first_read[client]) begin
+      read_stage <= list_store[first_read_slot[client]][first_read_word[client]];
+    end else if (list_req) begin
+      read_stage <= list_store[list_req_slot][list_req_word];
+    end
     list_data <= read_stage;
   end
+
+  a_one_read: assert property (@(posedge clk) disable iff (!rst_n) !(start && first_read[client] && list_req));
 
   // HELD POSITIONS
   int held_pos[Cfg.Tracks];
@@ -136,8 +149,8 @@ module tb_gate_match;
     pass_start      = '0;
     start           = 1'b0;
     client          = '0;
-    first_slot      = '0;
-    last_slot       = '0;
+    first_slot      = '{default: '0};
+    last_slot       = '{default: '0};
     slot_reset      = 1'b0;
     slot_reset_slot = '0;
     list_ready      = 1'b0;
@@ -234,6 +247,7 @@ module tb_gate_match;
 
     // Slot events of PREDICT, then the GATE pass
     det_stored[0] = DetCountWidth'(set_dets);
+    last_slot[0]  = SlotWidth'(set_tracks - 1);
     slot_valid    = '0;
     for (int s = 0; s < set_tracks; s++) slot_valid[s] = 1'b1;
     for (int s = 0; s < Cfg.Tracks; s++) begin
@@ -263,10 +277,8 @@ module tb_gate_match;
     finished       = 1'b0;
     while (!finished) begin
       repeat (StartGap) @(negedge clk);
-      start      = 1'b1;
-      client     = '0;
-      first_slot = '0;
-      last_slot  = SlotWidth'(set_tracks - 1);
+      start  = 1'b1;
+      client = '0;
       @(negedge clk);
       start  = 1'b0;
       cycles = 0;
