@@ -45,6 +45,9 @@ module ovf_gate_match_fv
   logic                     rescan;
   logic [    SlotWidth-1:0] rescan_slot;
   logic [   CountWidth-1:0] proposals;
+  logic [      Clients-1:0] first_req;
+  logic [    SlotWidth-1:0] first_slot       [Clients];
+  logic [ListWordWidth-1:0] first_word       [Clients];
   logic                     list_req;
   logic [    SlotWidth-1:0] list_slot;
   logic [ListWordWidth-1:0] list_word;
@@ -58,13 +61,12 @@ module ovf_gate_match_fv
   logic [DetCountWidth-1:0] det_stored       [Clients];
 
   // Client c owns slots 2c and 2c + 1
-  logic [SlotWidth-1:0] first;
-  logic [SlotWidth-1:0] last;
+  logic [SlotWidth-1:0] first [Clients];
+  logic [SlotWidth-1:0] last  [Clients];
 
-  assign first = SlotWidth'(2 * client_i);
-  assign last  = SlotWidth'(2 * client_i + 1);
-
-  for (genvar c = 0; c < Clients; c++) begin : g_stored
+  for (genvar c = 0; c < Clients; c++) begin : g_part
+    assign first[c]      = SlotWidth'(2 * c);
+    assign last[c]       = SlotWidth'(2 * c + 1);
     assign det_stored[c] = DetCountWidth'(4);
   end
 
@@ -81,10 +83,10 @@ module ovf_gate_match_fv
     .pass_start_i      (pass_start_i),
     .det_stored_i      (det_stored),
     .slot_valid_i      (slot_valid_i),
-    .start_i           (start_i),
-    .client_i          (ClientWidth'(client_i)),
     .first_i           (first),
     .last_i            (last),
+    .start_i           (start_i),
+    .client_i          (ClientWidth'(client_i)),
     .ending_o          (ending),
     .done_o            (done),
     .more_o            (more),
@@ -96,6 +98,9 @@ module ovf_gate_match_fv
     .list_ready_i      (list_ready_i),
     .list_slot_i       (SlotWidth'(list_slot_i)),
     .list_filled_i     (list_filled_i),
+    .first_req_o       (first_req),
+    .first_slot_o      (first_slot),
+    .first_word_o      (first_word),
     .list_req_o        (list_req),
     .list_slot_o       (list_slot),
     .list_word_o       (list_word),
@@ -116,15 +121,18 @@ module ovf_gate_match_fv
   // Steps run one at a time, so no slot reset, list or birth of another
   // step reaches the unit during an ASSOC step. start_i is the engine's
   // accept, which comes one cycle after the previous step ended at the
-  // earliest. The frame control of the step's client starts a pass or
-  // clears the client only between its steps, but every other client can
-  // start a pass or be cleared in any cycle. A list is scanned only for a
-  // slot that holds nothing, before the first ASSOC step of a pass or as
-  // the rescan an ASSOC step asked for. BIRTH steps follow the last ASSOC
-  // step of a pass, and a PREDICT that drops a hold belongs to the next
-  // frame, whose GATE pass starts before its first ASSOC step. List
-  // contents are free apart from small distances, which are never NaN.
+  // earliest, and neither it nor a list comes in the first cycle after
+  // reset, before the unit has copied the partitions. The frame control of
+  // the step's client starts a pass or clears the client only between its
+  // steps, but every other client can start a pass or be cleared in any
+  // cycle. A list is scanned only for a slot that holds nothing, before
+  // the first ASSOC step of a pass or as the rescan an ASSOC step asked
+  // for. BIRTH steps follow the last ASSOC step of a pass, and a PREDICT
+  // that drops a hold belongs to the next frame, whose GATE pass starts
+  // before its first ASSOC step. List contents are free apart from small
+  // distances, which are never NaN.
   logic                  start_q = 1'b1;
+  logic                  settled_q;     // the unit's partition copy is loaded
   logic                  busy_q;
   logic [ClientBits-1:0] step_client_q;
   logic [   Clients-1:0] born_q;       // BIRTH steps have begun in this pass
@@ -137,6 +145,14 @@ module ovf_gate_match_fv
   assign step_client = start_i ? client_i : step_client_q;
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,7 +204,8 @@ module ovf_gate_match_fv
     if (start_q) begin
       assume (!rst_ni);
     end
-    assume (!start_i || (!busy_q && !born_q[client_i] && !predicted_q[client_i]));
+    assume (!start_i || (settled_q && !busy_q && !born_q[client_i] && !predicted_q[client_i]));
+    assume (!list_ready_i || settled_q);
     if (busy_q || start_i) begin
       assume (!slot_reset_i && !list_ready_i && !birth_i);
       assume (!client_clear_i[step_client] && !pass_start_i[step_client]);
@@ -262,6 +279,7 @@ module ovf_gate_match_fv
   logic held_named;
   logic held_distinct;
   logic free_not_holding;
+  logic search_current;
   logic shadow_stored;
   logic stored_shadow;
 
@@ -321,6 +339,26 @@ module ovf_gate_match_fv
     end
 
     free_not_holding = (u_match.free_q & u_match.holds_q) == '0;
+
+    // Registered free slot search of each client. The result of the step's
+    // client is not read in the cycle after a step start took a slot.
+    search_current = 1'b1;
+    for (int c = 0; c < Clients; c++) begin
+      if (settled_q) begin
+        harness_agrees &= u_match.part_first_q[c] == first[c] && u_match.part_last_q[c] == last[c];
+      end else begin
+        harness_agrees &= !busy_q && u_match.free_q == '0 && u_match.free_ok_q == '0;
+      end
+      if (u_match.start_taken_q && client == ClientBits'(c)) begin
+        search_current &= state == StateListWait;
+      end else if (u_match.free_q[2*c]) begin
+        search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == SlotBits'(2 * c);
+      end else if (u_match.free_q[2*c+1]) begin
+        search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == SlotBits'(2 * c + 1);
+      end else begin
+        search_current &= !u_match.free_ok_q[c];
+      end
+    end
 
     // Offer and holder read
     offer_held_bit = !(state inside {StateHoldWait, StateDecide})
@@ -385,6 +423,7 @@ module ovf_gate_match_fv
       assert (prefetch_free);
       assert (resume_holds_none);
       assert (free_not_holding);
+      assert (search_current);
       assert (offer_held_bit);
       assert (offer_stored);
       assert (holder_read);
