@@ -12,8 +12,9 @@ GL_SRAM      = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 GL_MODELS    = $(GL_CELLS)/sg13g2_stdcell.v $(GL_CELLS)/sg13g2_udp.v \
 	$(GL_SRAM)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	$(GL_SRAM)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
-GL_IVFLAGS  := -g2012 -gno-specify -I dv/gl
-GL_HARNESS  := dv/gl/ovf_gl_types.svh dv/gl/ovf_gl_mem.sv dv/gl/ovf_gl_top.sv
+GL_IVFLAGS  := -g2012 -gno-specify -I dv/gl -I dv/tb
+GL_HARNESS  := dv/gl/ovf_gl_types.svh dv/tb/ovf_tb_axi_draw.svh dv/tb/ovf_tb_apb.sv \
+	dv/gl/ovf_gl_mem.sv dv/gl/ovf_gl_top.sv
 GL_MAX_CYCLES ?= 20000
 GL_RTL_SEED := 204
 
@@ -76,7 +77,7 @@ gl-reset: $(GL_DIR)/reset.vvp
 $(GL_DIR)/rtl/Vovf_gl_top: $(GL_HARNESS) $(wildcard rtl/*.sv rtl/*.f rtl/builds/*.sv)
 	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
 	  --x-assign unique --timescale 1ns/1ps --top-module ovf_gl_top -Mdir $(GL_DIR)/rtl \
-	  -j $(TB_JOBS) -Idv/gl -f rtl/ovf_min.f $(filter %.sv,$(GL_HARNESS))
+	  -j $(TB_JOBS) -Idv/gl -Idv/tb -f rtl/ovf_min.f $(filter %.sv,$(GL_HARNESS))
 
 gl-rtl: $(GL_DIR)/rtl/Vovf_gl_top
 	$(PYTHON) dv/gl/run_gl.py --out $(GL_DIR)/rtl-frame --scene $(GL_SCENE) \

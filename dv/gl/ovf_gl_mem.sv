@@ -13,7 +13,6 @@ module ovf_gl_mem #(
 );
 
   localparam int unsigned Depth = 16;
-  localparam int unsigned Percent = 100;
   localparam realtime OutputDelay = 1ns;
 
   // SETTINGS
@@ -59,27 +58,9 @@ module ovf_gl_mem #(
     foreach (mem[i]) mem[i] = '0;
   end
 
-  // CONTROL
-  task automatic set_seed(input longint unsigned seed);
-    rng = seed ^ 64'h9e37_79b9_7f4a_7c15;
-    if (rng == 0) rng = 64'h1;
-  endtask
+  `include "ovf_tb_axi_draw.svh"
 
-  task automatic set_latency(input int unsigned low, input int unsigned high);
-    latency_min = low;
-    latency_max = high;
-  endtask
-
-  task automatic set_stall(input int unsigned percent);
-    stall_percent = percent;
-  endtask
-
-  function automatic void note_error(input string text);
-    errors++;
-    last_error = text;
-    $display("[%0t] AXI memory: %s", $time, text);
-  endfunction
-
+  // CONTENTS
   function automatic bit inside_window(input logic [63:0] addr);
     return addr >= 64'(Base) && addr < 64'(Base) + 64'(Words) * 8;
   endfunction
@@ -93,24 +74,6 @@ module ovf_gl_mem #(
     if (inside_window(addr)) return mem[(addr-64'(Base))>>3];
     note_error($sformatf("read outside the memory at 0x%010x", addr));
     return '0;
-  endfunction
-
-  // RANDOM DRAWS
-  function automatic int unsigned draw();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[47:16];
-  endfunction
-
-  function automatic bit stall();
-    if (stall_percent == 0) return 1'b0;
-    return (draw() % Percent) < stall_percent;
-  endfunction
-
-  function automatic int unsigned latency();
-    if (latency_max <= latency_min) return latency_min;
-    return latency_min + draw() % (latency_max - latency_min + 1);
   endfunction
 
   // CHANNELS

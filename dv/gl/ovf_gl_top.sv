@@ -6,10 +6,10 @@ module ovf_gl_top;
   localparam realtime SampleLead = 1ns;
   localparam int unsigned PowerOnCycles = 8;
   localparam int unsigned RetryCycles = 16;
-  localparam int unsigned ReadyTimeout = 64;
   localparam int unsigned MaxTokens = 6;
   localparam longint unsigned DefaultMaxCycles = 400_000;
   localparam logic [2:0] ProtPrivileged = 3'b001;
+  localparam logic [3:0] StrbAll = 4'hf;
 
   // Register map of the client page. The Verilator build checks these
   // against ovf_pkg, which Icarus cannot read.
@@ -84,6 +84,16 @@ module ovf_gl_top;
     irq_s     = irq[0];
   end
 
+  ovf_tb_apb #(
+      .req_t(apb_req_t),
+      .rsp_t(apb_rsp_t)
+  ) u_apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp_s)
+  );
+
   ovf_gl_mem #(
       .req_t(axi_req_t),
       .rsp_t(axi_rsp_t)
@@ -100,7 +110,6 @@ module ovf_gl_top;
   longint unsigned max_cycles;
   int              line_number;
   string           cmd_path;
-  bit              busy;
   int unsigned     completions;
 
   function automatic void log_line(input string text);
@@ -136,62 +145,27 @@ module ovf_gl_top;
   end
 
   // APB
-  // Requests change on the falling edge. A transfer that follows another at
-  // once starts its setup phase on the falling edge that ends the previous one.
-  realtime idle_since;
+  // An access error of the requester fails the run as soon as its transfer
+  // ends. Transfers take turns, so each error is seen once.
+  int apb_reported;
 
-  task automatic transfer(input logic write, input logic [31:0] addr, input logic [31:0] wdata,
-                          input logic [2:0] prot, output logic [31:0] rdata,
-                          output logic slverr);
-    int waited;
-    if ($realtime != idle_since) @(negedge clk);
-    apb_req.paddr   = addr;
-    apb_req.pprot   = prot;
-    apb_req.pwrite  = write;
-    apb_req.pwdata  = write ? wdata : '0;
-    apb_req.pstrb   = write ? 4'hf : '0;
-    apb_req.psel    = 1'b1;
-    apb_req.penable = 1'b0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (apb_rsp_s.pready !== 1'b1 && waited < ReadyTimeout);
-
-    rdata  = apb_rsp_s.prdata;
-    slverr = apb_rsp_s.pslverr;
-    if (apb_rsp_s.pready !== 1'b1) begin
-      fail($sformatf("APB: no PREADY within %0d cycles at 0x%08x", ReadyTimeout, addr));
-    end else if ($isunknown(slverr) || (!write && $isunknown(rdata))) begin
-      fail($sformatf("APB: unknown PRDATA or PSLVERR at 0x%08x", addr));
+  function automatic void check_apb();
+    if (u_apb.errors != apb_reported) begin
+      apb_reported = u_apb.errors;
+      fail($sformatf("APB: %s", u_apb.last_error));
     end
-
-    @(negedge clk);
-    apb_req.psel    = 1'b0;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite  = 1'b0;
-    apb_req.pstrb   = '0;
-    idle_since      = $realtime;
-  endtask
+  endfunction
 
   task automatic reg_write(input logic [31:0] addr, input logic [31:0] data, input logic [2:0] prot,
                            output logic slverr);
-    logic [31:0] unused;
-    while (busy) @(posedge clk);
-    busy = 1'b1;
-    transfer(1'b1, addr, data, prot, unused, slverr);
-    busy = 1'b0;
+    u_apb.write(addr, data, StrbAll, prot, slverr);
+    check_apb();
   endtask
 
   task automatic reg_read(input logic [31:0] addr, output logic [31:0] data,
                           output logic slverr);
-    while (busy) @(posedge clk);
-    busy = 1'b1;
-    transfer(1'b0, addr, '0, ProtPrivileged, data, slverr);
-    busy = 1'b0;
+    u_apb.read(addr, ProtPrivileged, data, slverr);
+    check_apb();
   endtask
 
   // COMPLETION COLLECTOR
@@ -406,10 +380,8 @@ module ovf_gl_top;
     logic [63:0] value;
 
     rst_n = 1'b1;
-    apb_req = '0;
-    busy = 1'b0;
-    idle_since = -1.0;
     completions = 0;
+    apb_reported = 0;
     failures = 0;
     line_number = 0;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DefaultMaxCycles;

@@ -1,23 +1,21 @@
-// APB4 requester model for the testbench.
-module ovf_tb_apb
-  import ovf_pkg::*;
-#(
-    parameter type apb_req_t = ovf_apb_req_t,
-    parameter type apb_rsp_t = ovf_apb_rsp_t
+// APB4 requester model of the testbench and the gate-level harness.
+module ovf_tb_apb #(
+    parameter type req_t = logic,
+    parameter type rsp_t = logic
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    output apb_req_t req_o,
-    input  apb_rsp_t rsp_i
+    input  logic clk_i,
+    input  logic rst_ni,
+    output req_t req_o,
+    input  rsp_t rsp_i
 );
 
   localparam int unsigned ReadyTimeout = 64;  // cycles
 
-  apb_req_t req_q;
-  bit       busy;
-  realtime  idle_since;
-  int       errors;
-  string    last_error;
+  req_t    req_q;
+  bit      busy;
+  realtime idle_since;
+  int      errors;
+  string   last_error;
 
   assign req_o = req_q;
 
@@ -50,7 +48,8 @@ module ovf_tb_apb
   // another at once starts its setup phase on the falling edge that ends the
   // previous access phase, giving back-to-back transfers without idle cycles.
   // Called right after the rising edge that releases reset, the DUT samples
-  // the setup phase on the first rising edge out of reset.
+  // the setup phase on the first rising edge out of reset. An unknown PREADY
+  // of a netlist counts as a wait state.
   task automatic transfer(input logic write, input logic [31:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
                           output logic slverr);
@@ -71,13 +70,13 @@ module ovf_tb_apb
     do begin
       @(posedge clk_i);
       waited++;
-    end while (!rsp_i.pready && waited < ReadyTimeout && rst_ni);
+    end while (rsp_i.pready !== 1'b1 && waited < ReadyTimeout && rst_ni);
 
     rdata  = rsp_i.prdata;
     slverr = rsp_i.pslverr;
     if (!rst_ni) begin
       note_error($sformatf("reset during access to 0x%08x", addr));
-    end else if (!rsp_i.pready) begin
+    end else if (rsp_i.pready !== 1'b1) begin
       note_error($sformatf("no PREADY within %0d cycles at 0x%08x", ReadyTimeout, addr));
     end else if ($isunknown(slverr) || (!write && $isunknown(rdata))) begin
       note_error($sformatf("unknown PRDATA or PSLVERR at 0x%08x", addr));

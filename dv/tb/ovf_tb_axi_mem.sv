@@ -17,7 +17,6 @@ module ovf_tb_axi_mem
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam int unsigned NumIds = 16;
-  localparam int unsigned Percent = 100;
 
   typedef struct {
     int unsigned     id;
@@ -71,21 +70,9 @@ module ovf_tb_axi_mem
     writes_done = 0;
   end
 
-  // CONTROL
-  task automatic set_seed(input longint unsigned seed);
-    rng = seed ^ 64'h9e37_79b9_7f4a_7c15;
-    if (rng == 0) rng = 64'h1;
-  endtask
+  `include "ovf_tb_axi_draw.svh"
 
-  task automatic set_latency(input int unsigned low, input int unsigned high);
-    latency_min = low;
-    latency_max = high;
-  endtask
-
-  task automatic set_stall(input int unsigned percent);
-    stall_percent = percent;
-  endtask
-
+  // ERRORS AND CONTENTS
   task automatic add_error(input logic [63:0] low, input logic [63:0] high, input bit on_read,
                            input bit on_write, input logic [1:0] resp);
     error_range_t range;
@@ -104,30 +91,6 @@ module ovf_tb_axi_mem
   function automatic logic [63:0] read_word(input logic [63:0] addr);
     if (mem.exists(addr[63:3])) return mem[addr[63:3]];
     return '0;
-  endfunction
-
-  function automatic void note_error(string msg);
-    errors++;
-    last_error = msg;
-    $display("[%0t] AXI memory: %s", $time, msg);
-  endfunction
-
-  // RANDOM DRAWS
-  function automatic int unsigned draw();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[47:16];
-  endfunction
-
-  function automatic bit stall();
-    if (stall_percent == 0) return 1'b0;
-    return (draw() % Percent) < stall_percent;
-  endfunction
-
-  function automatic int unsigned latency();
-    if (latency_max <= latency_min) return latency_min;
-    return latency_min + draw() % (latency_max - latency_min + 1);
   endfunction
 
   function automatic logic [1:0] injected(input logic [63:0] addr, input int unsigned len,

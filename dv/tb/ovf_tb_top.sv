@@ -65,8 +65,8 @@ module ovf_tb_top
   );
 
   ovf_tb_apb #(
-      .apb_req_t(ovf_apb_req_t),
-      .apb_rsp_t(ovf_apb_rsp_t)
+      .req_t(ovf_apb_req_t),
+      .rsp_t(ovf_apb_rsp_t)
   ) u_apb (
       .clk_i (clk),
       .rst_ni(rst_n),

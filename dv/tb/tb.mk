@@ -30,15 +30,16 @@ TB_RTL      := $(if $(TB_DUT),$(TB_RTL_DIR)/ovf_pkg.sv $(TB_DUT), \
 	$(if $(TB_RTL_LIST),-f $(TB_RTL_LIST),$(wildcard $(TB_RTL_PKGS))))
 TB_SRCS     := dv/tb/ovf_tb_apb.sv dv/tb/ovf_tb_axi_mem.sv dv/tb/ovf_tb_check.sv \
 	dv/tb/ovf_tb_top.sv dv/tb/ovf_tb_cover.sv dv/perf/ovf_step_probe.sv
+TB_INCS     := dv/tb/ovf_tb_axi_draw.svh
 
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) \
-	--timescale 1ns/1ps --top-module ovf_tb_top -y $(TB_RTL_DIR) -j $(TB_JOBS)
+	--timescale 1ns/1ps --top-module ovf_tb_top -y $(TB_RTL_DIR) -Idv/tb -j $(TB_JOBS)
 
 tb_obj = $(if $(filter default,$(1)),$(TB_DIR)/obj,$(TB_DIR)/$(1)/obj)
 tb_bin = $(call tb_obj,$(1))/Vovf_tb_top
 tb_log = $(if $(filter default,$(1)),$(TB_DIR),$(TB_DIR)/$(1))
 TB_BIN := $(call tb_bin,$(TB_VARIANT))
-TB_DEPS := $(TB_SRCS) $(wildcard $(TB_RTL_DIR)/*.sv $(TB_RTL_DIR)/*.f) $(TB_DUT)
+TB_DEPS := $(TB_SRCS) $(TB_INCS) $(wildcard $(TB_RTL_DIR)/*.sv $(TB_RTL_DIR)/*.f) $(TB_DUT)
 
 TB_HOST_CMDS     := $(sort $(wildcard dv/tests/cases/host/*.cmd))
 TB_HOST_MIN_CMDS := $(sort $(wildcard dv/tests/cases/host/min/*.cmd))
