@@ -75,6 +75,7 @@ gl-reset: $(GL_DIR)/reset.vvp
 
 # The same harness and scene on the RTL in Verilator, from random initial state
 $(GL_DIR)/rtl/Vovf_gl_top: $(GL_HARNESS) $(wildcard rtl/*.sv rtl/*.f rtl/builds/*.sv)
+	@mkdir -p $(GL_DIR)
 	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
 	  --x-assign unique --timescale 1ns/1ps --top-module ovf_gl_top -Mdir $(GL_DIR)/rtl \
 	  -j $(TB_JOBS) -Idv/gl -Idv/tb -f rtl/ovf_min.f $(filter %.sv,$(GL_HARNESS))
