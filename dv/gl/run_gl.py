@@ -7,6 +7,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent / "tests"))
 import run_e2e as e2e  # noqa: E402
+import scenarios as sc  # noqa: E402
 import scenarios_ends as se  # noqa: E402
 
 
@@ -21,7 +22,7 @@ def main(argv):
     args = ap.parse_args(argv)
 
     out = Path(args.out)
-    name, cmd, scene = se.build([args.scene], out)[0]
+    name, cmd, scene = sc.build([args.scene], out, se.SCENARIOS)[0]
     if scene.variant != "min":
         print(f"FAIL {name} is a scene of the {scene.variant} build")
         return 1
