@@ -39,11 +39,22 @@ last database each reached, with parasitics estimated from placement.
   ``ovf_part_guard``), and these then sit on setup-critical paths. In
   ``ovf_track_mgr`` and ``ovf_gate_match`` hold repair stopped near -1 ns.
 * ``ovf_track_mgr`` failed global route with an overflow of 13,513 in the
-  80 um gaps between the four stacked macros of the output record buffer.
-  The track macro read data (9.24 ns at the slow corner) then passes the
-  depth multiplexer of ``ovf_sram_1p`` and the forwarding merge to
-  ``rdata_o`` (-0.84 ns). The next attempt is a wider macro halo or a lower
-  utilization, and a flop behind the depth multiplexer.
+  80 um gaps between the four stacked macros of the output record buffer,
+  whose pins all sit on one long edge. In that run the track macro read data
+  (9.24 ns at the slow corner) passed the depth multiplexer of
+  ``ovf_sram_1p`` and the forwarding merge to the ``rdata_o`` flops
+  (-0.84 ns). The read data now goes into flops right behind each macro,
+  and the multiplexer and merge follow them, with the port latency
+  unchanged. This has been placed once, with an 80 um vertical macro halo
+  at 45% utilization, and not routed. That placement doubled the gaps
+  between the buffer macros but raised the weighted routing congestion
+  estimate of global placement from 1.42 to 1.62, so ``syn/config.mk``
+  keeps the default halo (a 100 um halo at 55% left the macro placer no
+  tiling). It spread one column of track macros over 3 mm, and after
+  timing repair the macro to flop path still had -0.77 ns and the depth
+  multiplexer to ``rdata_o`` -2.48 ns. The next step is a flop behind the
+  depth multiplexer as well, which adds a cycle to the track port, or a
+  macro placement that keeps each column of track macros together.
 * The first ``ovf_lane`` run failed in the incremental global route after
   timing repair (GRT-0116 with no overflow left in the last report). The
   second skips that repair (``SKIP_INCREMENTAL_REPAIR``) and was stopped in
@@ -79,6 +90,14 @@ Weaknesses
   the accept cycle. Wires after placement will likely make it fail. A flop
   between the accept and the search would fix it at one cycle more per ASSOC
   step.
+* With a track count that the client count does not divide, the reset
+  partitions of the RTL and the model give every client ``Tracks / Clients``
+  slots, rounded down, so that the last slots belong to no client until
+  software commits a partition. In the build of 3 clients and 100 tracks,
+  client 2 owns slots 66 to 98 and slot 99 is unused (``ends_odd_full``
+  reads this back). The specification's formula, with the product taken
+  first, would give client 2 slots 66 to 99, so its wording should say
+  which is meant.
 * The synthesized design is about four times the 150,000 cells that the plan
   expected (611,704), mostly in the matrix engine and in the frame control
   of four clients with two frame contexts each (``make synth``, cells by unit
@@ -97,9 +116,13 @@ Not yet done
   exercised by the gate unit and matching testbenches (``make
   test-gatetrack``, ``make test-gate-match``) and by 40 identical tracks over
   48 detections in ``make test-assoc``.
-* No build whose detection count is not a multiple of 32 is simulated. The
-  detection store sizes its fences and range marks for such a count (design
-  review SC-1), but the shipped builds and every test use 256 or 1,024.
+* One build whose detection count is not a multiple of 32 is simulated:
+  the top-level testbench build of 3 clients, 100 tracks and 300
+  detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and
+  ``ends_odd_births`` of ``make test-ends``. The detection store and gate
+  unit tests still run at 256 detections only, and no build of 258 to 287
+  detections (mark rows in flops) or of 1,000 is simulated (design review
+  SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from an earlier commit of this release (769e22c), before the GATE, ASSOC
   and BIRTH changes. Its harness drives one client only.
@@ -107,20 +130,32 @@ Not yet done
 Verification gaps
 -----------------
 
-* The association one-to-one proof (``make prove-assoc``) assumes that no
-  client's pass start or soft reset falls inside an ASSOC step of another
-  client. The RTL allows that overlap. The top-level suites run clients side
-  by side with soft resets (``make test-assoc``, ``make test-resets``), but
-  nothing counts whether such an overlap occurred in them.
+* The association one-to-one proofs (``make prove-assoc`` and
+  ``prove-assoc4``) let another client start a pass or be cleared in any
+  cycle of an ASSOC step, and assume this only of the step's own client,
+  whose frame control does both between its steps. They run at two and at
+  four clients with fixed partitions of two slots each, four stored
+  detections and candidate distances below 8 (raw binary32 bits), so they
+  say nothing about larger partitions or detection counts, or about a
+  partition commit.
+* The scene ``assoc_four`` of ``make test-assoc`` places its soft reset by a
+  fixed wait, tuned so that an ASSOC step of another client runs while the
+  reset client's frame ends. It fails when a change of step timing moves the
+  reset out of that window, and the wait must then be tuned again.
 * A partition fault in mid-LOAD, and a refused read of a queued frame's list,
   cannot be provoked at the top level, because CHECK tests every address
   against the window before a burst is issued. Both are covered by the frame
   control unit test (``make test-frame``), and the top-level DR-4 case uses a
   budget stop instead.
+* The 3/100/300 build is simulated only, not linted or elaborated by
+  ``make lint`` and ``make elab``. Verilator ``-Wall`` on a wrapper of that
+  configuration reports one warning, ``UNUSEDSIGNAL`` for bits 299 to 288
+  of ``candidates`` in ``ovf_gate_birth``, the birth candidates of the last
+  partial block. Births from those detections match the model in
+  ``ends_odd_births``, and Yosys elaboration of the same wrapper passes
+  the structural checks. The cause of the warning has not been looked at.
 * Verilator 5.052 counts no arm whose statement is a ``return``, so 25 lines
   of select functions read as missed in ``make coverage``.
 * The shipped build wrappers ``ovf_build_min`` and ``ovf_build_mixed`` are
   linted and elaborated, while the top-level tests of those sizes build the
   testbench with the same configuration values through parameter overrides.
-* ``make lint-meas``, outside ``make lint`` and CI, stops on 71 Verilator
-  ``UNUSEDPARAM`` warnings of the measurement unit testbench build.

@@ -131,6 +131,12 @@ Features
        and faulting clients
      - ``test-multi`` ``iso_equal``, ``iso_wide``
      -
+   * - Four clients matching full candidate lists at once, one of them
+       soft-reset while the others run ASSOC steps: every client
+       bit-identical to its run alone (charge included), the model, the
+       completion bound
+     - ``test-assoc`` ``assoc_four``
+     -
    * - Completion bound
      - ``test-bound`` on the logs of ``test-multi``; ``formal``
        (scheduler, bounded)
@@ -140,6 +146,11 @@ Features
      - ``test-host`` ``sizes_min``; ``test-ends`` on the 1/64/256 and
        4/64/256 builds; the default 4/512/1,024 build
      - ``ends_cg`` (both ends of each parameter)
+   * - Counts inside the ranges: 3 clients, 100 tracks, and 300 detections
+       with a last partial block of 12, full lists, DET_COUNT of 301
+     - ``test-ends`` ``ends_odd_full``, ``ends_odd_windows``,
+       ``ends_odd_births`` on the 3/100/300 build
+     -
 
 Invariants
 ----------
@@ -162,7 +173,8 @@ Invariants
    * - Association is one-to-one
      - record checker against the model in ``test-e2e``; ``tb_gate`` with
        the one-to-one checker bound in; ``formal`` (matching unit at two
-       clients of two slots and four detections, unbounded by k-induction)
+       and at four clients of two slots each and four detections, unbounded
+       by k-induction)
      - association cover points
    * - Every accepted job completes or reports an error within the bound
      - ``test-bound``; ``formal`` (scheduler, bounded)

@@ -13,24 +13,22 @@ module ovf_part_guard
   input  logic           [Cfg.Clients-1:0] client_busy_i,
   input  logic                             commit_valid_i,
   input  logic           [ClientWidth-1:0] commit_client_i,
-  output logic                             commit_ok_o,
+  output logic           [Cfg.Clients-1:0] commit_ready_o,
   output ovf_partition_t                   active_o        [Cfg.Clients],
   output logic                             commit_clear_o,
   output ovf_partition_t                   commit_old_o,
   output ovf_partition_t                   commit_new_o,
-  input  logic                             trk_chk_valid_i,
-  input  logic           [ClientWidth-1:0] trk_chk_client_i,
-  input  logic           [  SlotWidth-1:0] trk_chk_slot_i,
-  output logic                             trk_chk_ok_o,
-  input  logic                             rd_chk_valid_i,
-  input  logic           [ClientWidth-1:0] rd_chk_client_i,
-  input  logic           [  AddrWidth-1:0] rd_chk_addr_i,
-  input  logic           [  AddrWidth-1:0] rd_chk_last_i,
+  input  logic                             rd_chk_load_i,
+  input  logic                             rd_chk_next_valid_i,
+  input  logic           [ClientWidth-1:0] rd_chk_next_client_i,
+  input  logic           [  AddrWidth-1:0] rd_chk_next_addr_i,
+  input  logic           [  AddrWidth-1:0] rd_chk_next_last_i,
   output logic                             rd_chk_ok_o,
-  input  logic                             wr_chk_valid_i,
-  input  logic           [ClientWidth-1:0] wr_chk_client_i,
-  input  logic           [  AddrWidth-1:0] wr_chk_addr_i,
-  input  logic           [  AddrWidth-1:0] wr_chk_last_i,
+  input  logic                             wr_chk_load_i,
+  input  logic                             wr_chk_next_valid_i,
+  input  logic           [ClientWidth-1:0] wr_chk_next_client_i,
+  input  logic           [  AddrWidth-1:0] wr_chk_next_addr_i,
+  input  logic           [  AddrWidth-1:0] wr_chk_next_last_i,
   output logic                             wr_chk_ok_o,
   output logic           [Cfg.Clients-1:0] fault_o
 );
@@ -99,12 +97,14 @@ module ovf_part_guard
   // committed, and the cycle after a commit is refused because the results
   // still hold the old active ranges. An APB access gives both a cycle of
   // slack, so the register port sees no change. Busy is applied in the
-  // commit cycle itself.
+  // commit cycle itself. The register file selects its client's result from
+  // commit_ready_o by itself, so the commit index does not pass through.
   held_t              stage_seen_q[Clients];
   logic [Clients-1:0] stage_ok_q;
   logic [Clients-1:0] stage_ok;
   index_t             commit_index;
   held_t              commit_stage;
+  logic               commit_ok;
 
   // The overlap compares use the low bits only. They decide nothing unless
   // the staged window is in bounds, and then the low bits are the address.
@@ -148,47 +148,72 @@ module ovf_part_guard
     end
   end
 
-  assign commit_index = narrow(commit_client_i);
-  assign commit_stage = stage_seen_q[commit_index];
-  assign commit_ok_o  = built(commit_client_i)
-                     && stage_ok_q[commit_index]
-                     && !commit_clear_q
-                     && !client_busy_i[commit_index];
+  assign commit_ready_o = stage_ok_q & ~client_busy_i & {Clients{!commit_clear_q}};
+  assign commit_index   = narrow(commit_client_i);
+  assign commit_stage   = stage_seen_q[commit_index];
+  assign commit_ok      = built(commit_client_i) && commit_ready_o[commit_index];
 
   // ACCESS CHECKS
-  logic [SlotWidth-1:0] trk_first;
-  logic [SlotWidth-1:0] trk_last;
-  window_addr_t         rd_base;
-  window_addr_t         rd_limit;
-  window_addr_t         wr_base;
-  window_addr_t         wr_limit;
+  // Each AXI check slot is mirrored here, loaded on the same condition as
+  // the slot of the AXI unit, so the answer is computed from our own flops.
+  typedef struct packed {
+    logic                   valid;
+    logic [ClientWidth-1:0] client;
+    logic [AddrWidth-1:0]   addr;
+    logic [AddrWidth-1:0]   last;
+  } slot_t;
 
-  assign trk_first = active_q[narrow(trk_chk_client_i)].first;
-  assign trk_last  = active_q[narrow(trk_chk_client_i)].last;
-  assign rd_base   = active_q[narrow(rd_chk_client_i)].base;
-  assign rd_limit  = active_q[narrow(rd_chk_client_i)].limit;
-  assign wr_base   = active_q[narrow(wr_chk_client_i)].base;
-  assign wr_limit  = active_q[narrow(wr_chk_client_i)].limit;
+  slot_t        rd_slot_q;
+  slot_t        wr_slot_q;
+  window_addr_t rd_base;
+  window_addr_t rd_limit;
+  window_addr_t wr_base;
+  window_addr_t wr_limit;
 
-  assign trk_chk_ok_o = built(trk_chk_client_i)
-                     && (trk_chk_slot_i >= trk_first)
-                     && (trk_chk_slot_i <= trk_last);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_slot_q <= '0;
+      wr_slot_q <= '0;
+    end else begin
+      if (rd_chk_load_i) begin
+        rd_slot_q.valid <= rd_chk_next_valid_i;
+        if (rd_chk_next_valid_i) begin
+          rd_slot_q.client <= rd_chk_next_client_i;
+          rd_slot_q.addr   <= rd_chk_next_addr_i;
+          rd_slot_q.last   <= rd_chk_next_last_i;
+        end
+      end
+      if (wr_chk_load_i) begin
+        wr_slot_q.valid <= wr_chk_next_valid_i;
+        if (wr_chk_next_valid_i) begin
+          wr_slot_q.client <= wr_chk_next_client_i;
+          wr_slot_q.addr   <= wr_chk_next_addr_i;
+          wr_slot_q.last   <= wr_chk_next_last_i;
+        end
+      end
+    end
+  end
 
-  assign rd_chk_ok_o = built(rd_chk_client_i)
-                    && window_valid_q[narrow(rd_chk_client_i)]
-                    && in_bounds(rd_chk_addr_i)
-                    && in_bounds(rd_chk_last_i)
-                    && (low(rd_chk_addr_i) <= low(rd_chk_last_i))
-                    && (low(rd_chk_addr_i) >= rd_base)
-                    && (low(rd_chk_last_i) <= rd_limit);
+  assign rd_base  = active_q[narrow(rd_slot_q.client)].base;
+  assign rd_limit = active_q[narrow(rd_slot_q.client)].limit;
+  assign wr_base  = active_q[narrow(wr_slot_q.client)].base;
+  assign wr_limit = active_q[narrow(wr_slot_q.client)].limit;
 
-  assign wr_chk_ok_o = built(wr_chk_client_i)
-                    && window_valid_q[narrow(wr_chk_client_i)]
-                    && in_bounds(wr_chk_addr_i)
-                    && in_bounds(wr_chk_last_i)
-                    && (low(wr_chk_addr_i) <= low(wr_chk_last_i))
-                    && (low(wr_chk_addr_i) >= wr_base)
-                    && (low(wr_chk_last_i) <= wr_limit);
+  assign rd_chk_ok_o = built(rd_slot_q.client)
+                    && window_valid_q[narrow(rd_slot_q.client)]
+                    && in_bounds(rd_slot_q.addr)
+                    && in_bounds(rd_slot_q.last)
+                    && (low(rd_slot_q.addr) <= low(rd_slot_q.last))
+                    && (low(rd_slot_q.addr) >= rd_base)
+                    && (low(rd_slot_q.last) <= rd_limit);
+
+  assign wr_chk_ok_o = built(wr_slot_q.client)
+                    && window_valid_q[narrow(wr_slot_q.client)]
+                    && in_bounds(wr_slot_q.addr)
+                    && in_bounds(wr_slot_q.last)
+                    && (low(wr_slot_q.addr) <= low(wr_slot_q.last))
+                    && (low(wr_slot_q.addr) >= wr_base)
+                    && (low(wr_slot_q.last) <= wr_limit);
 
   // PARTITION REGISTERS
   // The reset window of base 0 and limit 0 grants nothing and takes no part
@@ -202,7 +227,7 @@ module ovf_part_guard
         active_q[c].limit <= '0;
       end
       window_valid_q <= '0;
-    end else if (commit_valid_i && commit_ok_o) begin
+    end else if (commit_valid_i && commit_ok) begin
       active_q[commit_index]       <= commit_stage;
       window_valid_q[commit_index] <= 1'b1;
     end
@@ -214,8 +239,8 @@ module ovf_part_guard
       commit_old_q   <= '0;
       commit_new_q   <= '0;
     end else begin
-      commit_clear_q <= commit_valid_i && commit_ok_o;
-      if (commit_valid_i && commit_ok_o) begin
+      commit_clear_q <= commit_valid_i && commit_ok;
+      if (commit_valid_i && commit_ok) begin
         commit_old_q <= active_q[commit_index];
         commit_new_q <= commit_stage;
       end
@@ -235,9 +260,8 @@ module ovf_part_guard
       fault_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Clients; c++) begin
-        fault_q[c] <= (trk_chk_valid_i && !trk_chk_ok_o && 32'(trk_chk_client_i) == c)
-                   || (rd_chk_valid_i && !rd_chk_ok_o && 32'(rd_chk_client_i) == c)
-                   || (wr_chk_valid_i && !wr_chk_ok_o && 32'(wr_chk_client_i) == c);
+        fault_q[c] <= (rd_slot_q.valid && !rd_chk_ok_o && 32'(rd_slot_q.client) == c)
+                   || (wr_slot_q.valid && !wr_chk_ok_o && 32'(wr_slot_q.client) == c);
       end
     end
   end
@@ -251,30 +275,26 @@ module ovf_part_guard
   default disable iff (!rst_ni);
 
   // Granted accesses at full address width
-  a_trk_granted_inside :
-  assert property (trk_chk_ok_o |-> built(trk_chk_client_i)
-                   && trk_chk_slot_i >= active_o[narrow(trk_chk_client_i)].first
-                   && trk_chk_slot_i <= active_o[narrow(trk_chk_client_i)].last);
   a_rd_granted_inside :
-  assert property (rd_chk_ok_o |-> built(rd_chk_client_i)
-                   && rd_chk_addr_i >= active_o[narrow(rd_chk_client_i)].base
-                   && rd_chk_addr_i <= rd_chk_last_i
-                   && rd_chk_last_i <= active_o[narrow(rd_chk_client_i)].limit);
+  assert property (rd_chk_ok_o |-> built(rd_slot_q.client)
+                   && rd_slot_q.addr >= active_o[narrow(rd_slot_q.client)].base
+                   && rd_slot_q.addr <= rd_slot_q.last
+                   && rd_slot_q.last <= active_o[narrow(rd_slot_q.client)].limit);
   a_wr_granted_inside :
-  assert property (wr_chk_ok_o |-> built(wr_chk_client_i)
-                   && wr_chk_addr_i >= active_o[narrow(wr_chk_client_i)].base
-                   && wr_chk_addr_i <= wr_chk_last_i
-                   && wr_chk_last_i <= active_o[narrow(wr_chk_client_i)].limit);
+  assert property (wr_chk_ok_o |-> built(wr_slot_q.client)
+                   && wr_slot_q.addr >= active_o[narrow(wr_slot_q.client)].base
+                   && wr_slot_q.addr <= wr_slot_q.last
+                   && wr_slot_q.last <= active_o[narrow(wr_slot_q.client)].limit);
   a_commit_idle_client :
-  assert property (commit_valid_i && commit_ok_o |-> !client_busy_i[commit_index]);
+  assert property (commit_valid_i && commit_ok |-> !client_busy_i[commit_index]);
   a_commit_clear :
-  assert property (commit_valid_i && commit_ok_o |=> commit_clear_o);
+  assert property (commit_valid_i && commit_ok |=> commit_clear_o);
 
   // The registered check agrees with the rule applied in the commit cycle
   a_commit_stage_settled :
-  assert property (commit_valid_i && commit_ok_o |-> stage_i[commit_index] == widen(commit_stage));
+  assert property (commit_valid_i && commit_ok |-> stage_i[commit_index] == widen(commit_stage));
   a_commit_rule_now :
-  assert property (commit_valid_i && commit_ok_o |-> stage_ok[commit_index]);
+  assert property (commit_valid_i && commit_ok |-> stage_ok[commit_index]);
 
   // $past is shared between generate iterations in Verilator 5.052, so the
   // previous partitions are kept in explicit registers.
@@ -284,7 +304,7 @@ module ovf_part_guard
   always_ff @(posedge clk_i) begin
     active_past_q <= active_o;
     for (int unsigned c = 0; c < Clients; c++) begin
-      committed_q[c] <= commit_valid_i && commit_ok_o && commit_index == index_t'(c);
+      committed_q[c] <= commit_valid_i && commit_ok && commit_index == index_t'(c);
     end
   end
 

@@ -27,10 +27,7 @@ module ovf_track_mgr
   output logic                         gate_ready_o,
   output logic                         gate_rvalid_o,
   output logic     [TrackRowWidth-1:0] rdata_o,
-  output logic                         chk_valid_o,
-  output logic       [ClientWidth-1:0] chk_client_o,
-  output logic         [SlotWidth-1:0] chk_slot_o,
-  input  logic                         chk_ok_i,
+  output logic         [Cfg.Clients-1:0] chk_fault_o,
   input  logic                         fin_valid_i,
   input  ovf_finish_req_t              fin_req_i,
   output logic                         fin_done_o,
@@ -131,18 +128,43 @@ module ovf_track_mgr
     end
   end
 
-  // Every access is checked before it reaches the memory
-  assign chk_valid_o  = grant_eng || grant_gate || grant_own;
-  assign chk_client_o = grant_req.client;
-  assign chk_slot_o   = grant_req.slot;
+  // PARTITION CHECK
+  // Every access is checked before it reaches the memory. The check is made
+  // here against the guard's registered partitions, the same rule as the
+  // guard applies to AXI accesses, so the request does not leave the unit
+  // and come back within the cycle. Refusals are reported a cycle later.
+  logic                   chk_valid;
+  logic                   chk_ok;
+  logic [ClientBits-1:0]  chk_index;
+  logic [Clients-1:0]     chk_fault_q;
+
+  assign chk_valid = grant_eng || grant_gate || grant_own;
+  assign chk_index = ClientBits'(grant_req.client);
+  assign chk_ok    = (32'(grant_req.client) < Clients)
+                  && (grant_req.slot >= partition_i[chk_index].first)
+                  && (grant_req.slot <= partition_i[chk_index].last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_fault_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clients; c++) begin
+        chk_fault_q[c] <= chk_valid && !chk_ok && 32'(grant_req.client) == c;
+      end
+    end
+  end
+
+  assign chk_fault_o = chk_fault_q;
 
   // TRACK MEMORY
-  // A read goes to the macro in the cycle of its grant and its data is
-  // registered before any use, because the macro leaves only about 3 ns of
-  // the cycle after its output. The port keeps its latency of two cycles.
-  // A write waits in a one-row buffer and goes to the macro in the next
-  // cycle without a read, so the wide data and bit mask reach the macro from
-  // flops. A read of the buffered row takes its words from the buffer.
+  // A read goes to the macro in the cycle of its grant. Its data is taken
+  // into flops right behind the macros in the next cycle, because the macro
+  // leaves only about 3 ns of the cycle after its output, and the depth mux
+  // and the merge below run from those flops. The port keeps its latency of
+  // two cycles. A write waits in a one-row buffer and goes to the macro in
+  // the next cycle without a read, so the wide data and bit mask reach the
+  // macro from flops. A read of the buffered row takes its words from the
+  // buffer.
   typedef enum logic [1:0] {
     FromEngine,
     FromGate,
@@ -163,8 +185,8 @@ module ovf_track_mgr
   logic [TrackRowWidth-1:0] grant_mask;
   logic                     wbuf_hit;
 
-  assign grant_read  = chk_valid_o && !grant_req.write;
-  assign grant_write = chk_valid_o && grant_req.write && chk_ok_i;
+  assign grant_read  = chk_valid && !grant_req.write;
+  assign grant_write = chk_valid && grant_req.write && chk_ok;
   assign grant_addr  = RowBits'({grant_req.slot, grant_req.row});
   assign wbuf_hit    = wbuf_valid_q && wbuf_addr_q == grant_addr;
   for (genvar w = 0; w < RowWidth; w++) begin : g_mask
@@ -181,12 +203,13 @@ module ovf_track_mgr
     end
   end
 
-  assign ram_req  = grant_read ? chk_ok_i : wbuf_valid_q;
+  assign ram_req  = grant_read ? chk_ok : wbuf_valid_q;
   assign ram_addr = grant_read ? grant_addr : wbuf_addr_q;
 
   ovf_sram_1p #(
-    .Depth (Rows),
-    .Width (TrackRowWidth)
+    .Depth  (Rows),
+    .Width  (TrackRowWidth),
+    .OutReg (1'b1)
   ) u_tracks (
     .clk_i   (clk_i),
     .req_i   (ram_req),
@@ -215,47 +238,60 @@ module ovf_track_mgr
   end
 
   // Read pipeline
+  // The write buffer cannot change in the cycle after a read grant, as that
+  // grant took the port, so its words are taken for the merge one cycle late
+  // and line up with the data behind the macros.
   logic                     acc_read_q;
   logic                     acc_ok_q;
+  logic                     acc_hit_q;
   source_e                  acc_source_q;
-  logic [TrackRowWidth-1:0] acc_fwd_mask_q;
-  logic [TrackRowWidth-1:0] acc_fwd_data_q;
   logic                     ret_valid_q;
+  logic                     ret_ok_q;
   source_e                  ret_source_q;
-  logic [TrackRowWidth-1:0] rdata_q;
+  logic [     RowWidth-1:0] ret_fwd_q;      // words taken from the write buffer
+  logic [TrackRowWidth-1:0] ret_fwd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_read_q   <= 1'b0;
       acc_ok_q     <= 1'b0;
+      acc_hit_q    <= 1'b0;
       acc_source_q <= FromEngine;
       ret_valid_q  <= 1'b0;
+      ret_ok_q     <= 1'b0;
       ret_source_q <= FromEngine;
+      ret_fwd_q    <= '0;
     end else begin
       acc_read_q   <= grant_read;
-      acc_ok_q     <= chk_ok_i;
+      acc_ok_q     <= chk_ok;
+      acc_hit_q    <= wbuf_hit;
       acc_source_q <= grant_source;
       ret_valid_q  <= acc_read_q;
       ret_source_q <= acc_source_q;
+      if (acc_read_q) begin
+        ret_ok_q <= acc_ok_q;
+        for (int w = 0; w < RowWidth; w++) begin
+          ret_fwd_q[w] <= acc_hit_q && wbuf_mask_q[w*WordWidth];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_read) begin
-      acc_fwd_mask_q <= wbuf_hit ? wbuf_mask_q : '0;
-      acc_fwd_data_q <= wbuf_data_q;
+    if (acc_read_q) begin
+      ret_fwd_data_q <= wbuf_data_q;
     end
   end
 
   // A refused read returns zeros
-  always_ff @(posedge clk_i) begin
-    if (acc_read_q) begin
-      rdata_q <= acc_ok_q ? (ram_rdata & ~acc_fwd_mask_q) | (acc_fwd_data_q & acc_fwd_mask_q)
-                          : '0;
-    end
+  for (genvar w = 0; w < RowWidth; w++) begin : g_merge
+    logic [WordWidth-1:0] word;
+
+    assign word = ret_fwd_q[w] ? ret_fwd_data_q[w*WordWidth+:WordWidth]
+                               : ram_rdata[w*WordWidth+:WordWidth];
+    assign rdata_o[w*WordWidth+:WordWidth] = ret_ok_q ? word : '0;
   end
 
-  assign rdata_o       = rdata_q;
   assign eng_rvalid_o  = ret_valid_q && (ret_source_q == FromEngine);
   assign gate_rvalid_o = ret_valid_q && (ret_source_q == FromGate);
 
@@ -513,6 +549,11 @@ module ovf_track_mgr
                                          |-> part_mask_q[req_client][req_slot]);
   a_one_port_grant: assert property ($onehot0({grant_eng, grant_gate, grant_own}));
 
+  // Granted accesses lie inside the partition of their client
+  a_granted_inside: assert property (chk_valid && chk_ok |-> 32'(grant_req.client) < Clients
+    && grant_req.slot >= partition_i[grant_client].first
+    && grant_req.slot <= partition_i[grant_client].last);
+
   // No track write lands outside the partition of its client
   a_write_in_partition: assert property (grant_write
                                          |-> part_mask_q[grant_client][grant_slot]);
@@ -562,7 +603,7 @@ module ovf_track_mgr
     end
   end
 
-  a_read_after_birth: assert property (grant_read && chk_ok_i |-> written_q[grant_addr] == '1);
+  a_read_after_birth: assert property (grant_read && chk_ok |-> written_q[grant_addr] == '1);
 `endif
 
 endmodule
