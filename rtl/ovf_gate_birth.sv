@@ -14,7 +14,8 @@ module ovf_gate_birth
 
   localparam int unsigned Detections = Cfg.Detections;
   localparam int unsigned GroupSize  = 32;
-  localparam int unsigned Groups     = Detections / GroupSize;
+  localparam int unsigned Groups     = (Detections + GroupSize - 1) / GroupSize;
+  localparam int unsigned Padded     = Groups * GroupSize;
   localparam int unsigned LowBits    = $clog2(GroupSize);
   localparam int unsigned GroupBits  = $clog2(Groups);
 
@@ -24,11 +25,13 @@ module ovf_gate_birth
   logic [ Groups-1:0] group_valid_q;
   logic [LowBits-1:0] group_index_q [Groups];
 
-  logic [Detections-1:0] candidates;
+  logic [Padded-1:0] candidates;
 
   // Entries at and above the stored count are never held, so the count is
-  // compared with the result instead of masking the vector.
-  assign candidates = ~held_i;
+  // compared with the result instead of masking the vector. The last group
+  // of a build whose count is not a multiple of 32 is padded with entries
+  // that are never candidates.
+  assign candidates = Padded'(~held_i);
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     ovf_prio_enc #(
