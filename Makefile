@@ -11,11 +11,15 @@ TOP_full  := ovf_top
 TOP_min   := ovf_build_min
 TOP_mixed := ovf_build_mixed
 
+# Builds that are only checked: counts that no shipped build has
+CHECKS    := odd
+TOP_odd   := ovf_build_odd
+
 .PHONY: all lint lint-ucode lint-meas-gen elab test coverage formal mutants synth clean
 all: lint elab test
 
 # LINT
-lint: lint-ucode lint-meas-gen $(addprefix lint-,$(BUILDS))
+lint: lint-ucode lint-meas-gen $(addprefix lint-,$(BUILDS) $(CHECKS))
 
 lint-ucode:
 	$(PYTHON) scripts/ucode_asm.py --check
@@ -29,7 +33,7 @@ lint-%:
 	$(SLANG) -q -Werror --top $(TOP_$*) -f rtl/ovf_$*.f
 
 # ELABORATION: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(CHECKS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab

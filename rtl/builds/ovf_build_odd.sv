@@ -1,0 +1,37 @@
+// Test build of Overfall-EKF, not shipped: three clients, 100 tracks, 300 detections.
+module ovf_build_odd
+  import ovf_pkg::*;
+(
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  ovf_apb_req_t apb_req_i,
+  output ovf_apb_rsp_t apb_rsp_o,
+  output ovf_axi_req_t axi_req_o,
+  input  ovf_axi_rsp_t axi_rsp_i,
+  output logic [2:0]   irq_o
+);
+
+  localparam ovf_cfg_t MinCfg = '{
+    Clients:         3,
+    Tracks:          100,
+    Detections:      300,
+    Lanes:           8,
+    DescQueueDepth:  4,
+    ComplQueueDepth: 4,
+    AxiAddrWidth:    40,
+    AxiIdWidth:      4
+  };
+
+  ovf_top #(
+    .Cfg (MinCfg)
+  ) u_top (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .apb_req_i (apb_req_i),
+    .apb_rsp_o (apb_rsp_o),
+    .axi_req_o (axi_req_o),
+    .axi_rsp_i (axi_rsp_i),
+    .irq_o     (irq_o)
+  );
+
+endmodule
