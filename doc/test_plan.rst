@@ -116,7 +116,8 @@ Features
      - association cover points, see below
    * - M-of-N confirmation, deletion, births, no free slot, OUT_CAP overflow
      - ``test-e2e`` ``m_of_n``, ``capacity_limits``; ``test-review``
-       ``capacity_review``; ``tb_track``
+       ``capacity_review``; ``tb_track``; ``test-unit`` ``tb_gate_birth``
+       (birth search at 300 and 256 detections)
      -
    * - Deficit round robin, preemption at step boundaries, fair share
      - ``test-frame`` ``tb_sched``; ``test-multi`` ``iso_equal``,

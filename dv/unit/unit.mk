@@ -13,8 +13,11 @@ HOST_RTL_tb_client_queue := $(HOST_COMMON) rtl/ovf_client_queue.sv
 HOST_RTL_tb_part_guard   := $(HOST_COMMON) rtl/ovf_part_guard.sv
 HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
 HOST_RTL_tb_sram         := rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv
+HOST_RTL_tb_gate_birth   := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_gate_birth.sv
 
-HOST_TESTS := tb_axi_mgr tb_client_queue tb_part_guard tb_apb_regs tb_sram tb_sram_macro
+HOST_BIRTH_SIZES := 300 256
+HOST_TESTS := tb_axi_mgr tb_client_queue tb_part_guard tb_apb_regs tb_sram tb_sram_macro \
+  $(foreach n,$(HOST_BIRTH_SIZES),tb_gate_birth_$(n))
 
 # Seeds of the random initial state
 HOST_SEED_tb_axi_mgr      := 111
@@ -23,6 +26,8 @@ HOST_SEED_tb_part_guard   := 113
 HOST_SEED_tb_apb_regs     := 114
 HOST_SEED_tb_sram         := 115
 HOST_SEED_tb_sram_macro   := 116
+HOST_SEED_tb_gate_birth_300 := 117
+HOST_SEED_tb_gate_birth_256 := 118
 
 # The macro test runs the RAM testbench on the PDK's functional SRAM models
 HOST_SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -51,7 +56,23 @@ $(HOST_BUILD)/$(1).log: $(HOST_BUILD)/$(1)/V$(1)
 	$$< > $$@.tmp; status=$$$$?; cat $$@.tmp; mv $$@.tmp $$@; exit $$$$status
 endef
 
-$(foreach t,$(filter-out tb_sram_macro,$(HOST_TESTS)),$(eval $(call HOST_TEST_RULES,$(t))))
+$(foreach t,$(filter-out tb_sram_macro tb_gate_birth_%,$(HOST_TESTS)),$(eval $(call HOST_TEST_RULES,$(t))))
+
+# The birth search is built with a partial last group of 32 detections and
+# without one
+define HOST_BIRTH_RULES
+$(HOST_BUILD)/tb_gate_birth_$(1)/Vtb_gate_birth: $(HOST_RTL_tb_gate_birth) dv/unit/tb_gate_birth.sv
+	@mkdir -p $(HOST_BUILD)/tb_gate_birth_$(1)
+	$$(call sim_sources,$$@,$$^)
+	$(VERILATOR) $(HOST_VFLAGS) --top-module tb_gate_birth -GDetections=$(1) \
+	  -Mdir $(HOST_BUILD)/tb_gate_birth_$(1) $$^
+	$$(call sim_wrap,$$@,$(HOST_SEED_tb_gate_birth_$(1)))
+
+$(HOST_BUILD)/tb_gate_birth_$(1).log: $(HOST_BUILD)/tb_gate_birth_$(1)/Vtb_gate_birth
+	$$< > $$@.tmp; status=$$$$?; cat $$@.tmp; mv $$@.tmp $$@; exit $$$$status
+endef
+
+$(foreach n,$(HOST_BIRTH_SIZES),$(eval $(call HOST_BIRTH_RULES,$(n))))
 
 $(HOST_BUILD)/tb_sram_macro/Vtb_sram: $(HOST_RTL_tb_sram) dv/unit/tb_sram.sv
 	@test -f $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
