@@ -302,10 +302,28 @@ only. Nothing was built or simulated for it.
      - ``make test-ends`` on a top-level build of 3 clients, 100 tracks and
        300 detections with assertions on: full lists, lists of 288, 289 and
        299, windows in block 0, across fences, ending at detection 287 and
-       in the last partial block up to the last detection, births from
-       that block (``ends_odd_full``, ``ends_odd_windows``,
-       ``ends_odd_births``). Unit tests at 300 and 1000
-       detections not yet run (known issue).
+       in the last partial block up to the last detection
+       (``ends_odd_full``, ``ends_odd_windows``). Unit tests of the store at
+       300 and 1000 detections not yet run (known issue).
+   * - SC-2
+     - The birth search of the matching unit (``ovf_gate_birth``) splits the
+       held bits into ``Detections / 32`` groups, rounded down. With 300
+       detections, stored detections 288 to 299 are never a birth candidate,
+       so a detection there that no track takes starts no track. Expected is
+       the lowest stored detection without a holder. It shows only when
+       every lower stored detection is held, which the build of 3 clients
+       and 100 tracks cannot reach (in ``ends_odd_births`` the rejected
+       detections are not stored, so its 12 targets sit in store entries 0
+       to 11).
+       Found from a Verilator warning on that build (bits 299 to 288 unused).
+     - medium
+     - Fixed. The search pads the held bits to ``(Detections + 31) / 32``
+       groups of 32.
+     - ``tb_gate_birth`` in ``make test-unit``, built at 300 and 256
+       detections, with a directed case of every detection below 299 held.
+       It failed on the old search (2,175 errors) and passes on the fix.
+       ``make lint`` and ``make elab`` now also read the 3/100/300 build
+       (``ovf_build_odd``).
 
 The other cases worked through showed no fault. For the marks: a load
 writing the other buffer while a scan reads marks, marks left from a longer

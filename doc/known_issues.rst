@@ -128,10 +128,11 @@ Not yet done
 * One build whose detection count is not a multiple of 32 is simulated:
   the top-level testbench build of 3 clients, 100 tracks and 300
   detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and
-  ``ends_odd_births`` of ``make test-ends``. The detection store and gate
-  unit tests still run at 256 detections only, and no build of 258 to 287
-  detections (mark rows in flops) or of 1,000 is simulated (design review
-  SC-1).
+  ``ends_odd_births`` of ``make test-ends``, and linted and elaborated as
+  ``ovf_build_odd``. The birth search has a unit test at 300 detections,
+  while the detection store and gate unit tests still run at 256 detections
+  only, and no build of 258 to 287 detections (mark rows in flops) or of
+  1,000 is simulated (design review SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from an earlier commit of this release (769e22c), before the GATE, ASSOC
   and BIRTH changes. Its harness drives one client only.
@@ -157,13 +158,10 @@ Verification gaps
   against the window before a burst is issued. Both are covered by the frame
   control unit test (``make test-frame``), and the top-level DR-4 case uses a
   budget stop instead.
-* The 3/100/300 build is simulated only, not linted or elaborated by
-  ``make lint`` and ``make elab``. Verilator ``-Wall`` on a wrapper of that
-  configuration reports one warning, ``UNUSEDSIGNAL`` for bits 299 to 288
-  of ``candidates`` in ``ovf_gate_birth``, the birth candidates of the last
-  partial block. Births from those detections match the model in
-  ``ends_odd_births``, and Yosys elaboration of the same wrapper passes
-  the structural checks. The cause of the warning has not been looked at.
+* No top-level scene makes a detection of the last, partial group of 32 a
+  birth candidate. That needs every lower stored detection held, which the
+  3/100/300 build cannot reach with 33 slots a client. The birth search is
+  checked there by its unit test at 300 detections (design review SC-2).
 * Verilator 5.052 counts no arm whose statement is a ``return``, so 25 lines
   of select functions read as missed in ``make coverage``.
 * The shipped build wrappers ``ovf_build_min`` and ``ovf_build_mixed`` are
