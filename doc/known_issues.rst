@@ -99,6 +99,17 @@ Weaknesses
   waits in flops, in front of the list SRAM, and the search no longer
   depends on it. ``make synth`` has not been run since, so the block's new
   worst path is not known.
+* The birth slot search of the track manager serves one client a cycle,
+  lowest first, so a client's free slot can lag about three cycles behind
+  while lower clients wait too, and the frame control reads it without a
+  freshness check. Births of one client are at least 46 cycles apart and a
+  slot is only taken by its own client's births, so a stale slot is one
+  that was free a few cycles earlier. This was argued from the RTL, not
+  tested, and ``a_birth_into_free`` would catch a wrong slot in simulation.
+* The birth candidate search samples the stored count one cycle after the
+  held bits. Its result is right while the count stays steady during a
+  search, which holds during BIRTH steps. This was read in the RTL, and the
+  unit test checks only results whose count was steady.
 * With a track count that the client count does not divide, the reset
   partitions of the RTL and the model give every client ``Tracks / Clients``
   slots, rounded down, so that the last slots belong to no client until
