@@ -133,8 +133,9 @@ Not yet done
   detections (mark rows in flops) or of 1,000 is simulated (design review
   SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
-  from an earlier commit of this release (769e22c), before the GATE, ASSOC
-  and BIRTH changes. Its harness drives one client only.
+  from commit 8de415d, so a later RTL change is not covered until the
+  netlist is made again. The harness drives one client and one short scene,
+  and it runs without the cell timing (``-gno-specify``).
 
 Verification gaps
 -----------------

@@ -193,18 +193,20 @@ The known issues list the failing paths and what each unit needs next.
 
 ### Gate level
 
-`make synth-min` maps the smallest build, from the RTL at commit 769e22c
-(before the GATE, ASSOC and BIRTH changes of this release), to 355,128 cells
-and 10 SRAM macros with a worst setup slack before placement of +1.914 ns.
-On that netlist `make gl` passed both checks in 6 minutes 43 seconds. All 9
-control outputs of the top (PREADY, PSLVERR, the AXI valids and readies,
-WLAST and the interrupt) were known in each of the 201 cycles after a reset
-from unknown flops, 5 of them having been unknown before it. The scene
-`gl_min_short` (three births, then a frame with three hits and a birth)
-matched the float64 model, and its log was identical to the log of the RTL
-in the same harness (`make gl-rtl`, Verilator). The harness is a small
-Icarus top that reads the top-level command files, because Icarus cannot
-parse the package's named assignment patterns.
+`make synth-min` maps the smallest build, from the RTL at commit 8de415d
+(with the retimes of the lane, partition guard, matching unit and track
+manager), to 414,511 cells and 10 SRAM macros with a worst setup slack before
+placement of +1.797 ns. The synthesis took 38 minutes on 2 cores. On that
+netlist `make gl` passed both checks in 7 minutes 45 seconds. All 9 control
+outputs of the top (PREADY, PSLVERR, the AXI valids and readies, WLAST and
+the interrupt) were known in each of the 201 cycles after a reset from
+unknown flops, 5 of them having been unknown before it. The scene
+`gl_min_short` (three births, then a frame with three hits and a birth) ran
+1,867 cycles, matched the float64 model, and its log was identical to the
+log of the RTL in the same harness (`make gl-rtl`, Verilator). The harness
+is a small Icarus top that reads the top-level command files, because Icarus
+cannot parse the package's named assignment patterns. It uses the APB
+requester and the random draws of the AXI memory of the top-level testbench.
 
 ## Known issues
 
