@@ -10,34 +10,29 @@ set_clock_uncertainty 0.25 [get_clocks clk]
 # both the driving and the receiving unit is not covered by a unit run and is
 # timed only by make synth on the full build.
 #
-# The flops of the neighbouring units hang on the same clock tree as the
-# unit's own flops, so port delays are counted from a virtual clock that
-# reaches them late by a tree latency. The value is the smallest leaf
-# latency measured in the scheduler's layout, 0.20 ns at the fast corner
-# (0.42 ns at the slow corner). It moves every budget by the same amount: an
-# input starts 0.20 ns later and an output ends 0.20 ns later, and a path
-# through the unit keeps its 20% of the period. Taking the smallest latency
-# keeps the hold check of every input at least as hard as in the block.
-set tree_latency 0.20
-create_clock -name ports -period $clk_period
-set_clock_latency $tree_latency [get_clocks ports]
-set_clock_uncertainty 0.25 [get_clocks ports]
-
+# Port delays are counted from the ideal edge of clk. The flops of the
+# neighbouring units hang on the same clock tree as the unit's own flops, so
+# the launch of an input really comes as late as the capture, and the
+# minimum input delay below makes the hold check of every input harder than
+# in the block. A virtual port clock with the tree latency would model that,
+# but the flow marks every clock propagated after clock tree synthesis and
+# writes the constraints without the latency of a virtual clock, so every
+# later stage would time the ports from the ideal edge anyway.
 set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay  -max [expr 0.40 * $clk_period] -clock ports $inputs
-set_output_delay -max [expr 0.40 * $clk_period] -clock ports [all_outputs]
+set_input_delay  -max [expr 0.40 * $clk_period] -clock clk $inputs
+set_output_delay -max [expr 0.40 * $clk_period] -clock clk [all_outputs]
 
 # The fastest driver of a unit input is a flop of a neighbouring unit with no
 # logic behind it (clock to Q at the fast corner, about 0.1 ns). The fastest
 # receiver of an output is a flop of a neighbouring unit that needs its hold
 # time after the clock.
-set_input_delay  -min 0.1 -clock ports $inputs
-set_output_delay -min 0.0 -clock ports [all_outputs]
+set_input_delay  -min 0.1 -clock clk $inputs
+set_output_delay -min 0.0 -clock clk [all_outputs]
 
 # Reset is released synchronously by the SoC's reset controller and reaches
 # every unit straight from the block's port.
-set_input_delay  -max [expr 0.40 * $clk_period] -clock ports [get_ports rst_ni]
-set_input_delay  -min 0.1 -clock ports [get_ports rst_ni]
+set_input_delay  -max [expr 0.40 * $clk_period] -clock clk [get_ports rst_ni]
+set_input_delay  -min 0.1 -clock clk [get_ports rst_ni]
 
 # PORT DRIVERS IN THE BLOCK
 # No unit input comes straight from SRAM read data. Each unit that holds a
