@@ -20,56 +20,60 @@ Missed targets
 Layout
 ------
 
-``make pnr`` has passed on ``ovf_sched`` only, so the release is not signed
-off through layout. One run of each unit was made (two of ``ovf_lane``), from
-the RTL at commit 769e22c, and the figures below are corner timing of the
-last database each reached, with parasitics estimated from placement.
+``make pnr`` passes on ``ovf_sched`` only. The other four units were laid
+out from the RTL of this release, each for at least the second time, and
+none reached the end of the flow before the release was cut, so each is a
+listed miss with the best figure of its runs. Unless a stage is named, the
+slacks are the corner timing of the last finished stage with parasitics
+estimated from placement, worst setup and hold slack in ns at the slow and
+fast corners.
 
-* Ports that pass through a unit without a flop fail the unit constraints,
-  which leave such a path 20% of the period: ``bus_addr_i`` to
-  ``bus_data_o`` of ``ovf_lane`` (register file read, -0.64 ns),
-  ``rd_chk_last_i`` to ``rd_chk_ok_o`` of ``ovf_part_guard`` (client
-  multiplexer and limit compare, -1.76 ns), and ``slot_valid_i`` through the
-  free-slot priority encoder to ``list_slot_o`` of ``ovf_gate_match``
-  (-5.45 ns). Each needs a flop on one side or a port budget that the whole
-  block shares, and the whole path is timed today only by ``make synth``.
-* ``ovf_gate_match`` has changed since that run so that no input reaches an
-  output without a flop. Each client's lowest free slot is searched on the
-  next state of the free bits and registered, and the first list read of an
-  ASSOC step is offered for every client from flops and picked by the accept
-  in ``ovf_gate``. Before placement (ORFS synthesis and OpenSTA with
-  ``syn/unit.sdc`` at the slow corner) its worst slack went from -5.14 ns
-  (total -332.3 ns) to +2.94 ns, with no path from an input to an output.
-  The unit has not been laid out again.
-* The minimum input delay of ``syn/unit.sdc`` is taken from an ideal clock,
-  while the capturing flops see the clock tree, so the flow puts hold delay
-  cells on nearly every input (3,222 in ``ovf_lane``, 2,040 in
-  ``ovf_part_guard``), and these then sit on setup-critical paths. In
-  ``ovf_track_mgr`` and ``ovf_gate_match`` hold repair stopped near -1 ns.
-* ``ovf_track_mgr`` failed global route with an overflow of 13,513 in the
-  80 um gaps between the four stacked macros of the output record buffer,
-  whose pins all sit on one long edge. In that run the track macro read data
-  (9.24 ns at the slow corner) passed the depth multiplexer of
-  ``ovf_sram_1p`` and the forwarding merge to the ``rdata_o`` flops
-  (-0.84 ns). The read data now goes into flops right behind each macro,
-  and the multiplexer and merge follow them, with the port latency
-  unchanged. This has been placed once, with an 80 um vertical macro halo
-  at 45% utilization, and not routed. That placement doubled the gaps
-  between the buffer macros but raised the weighted routing congestion
-  estimate of global placement from 1.42 to 1.62, so ``syn/config.mk``
-  keeps the default halo (a 100 um halo at 55% left the macro placer no
-  tiling). It spread one column of track macros over 3 mm, and after
-  timing repair the macro to flop path still had -0.77 ns and the depth
-  multiplexer to ``rdata_o`` -2.48 ns. The next step is a flop behind the
-  depth multiplexer as well, which adds a cycle to the track port, or a
-  macro placement that keeps each column of track macros together.
-* The first ``ovf_lane`` run failed in the incremental global route after
-  timing repair (GRT-0116 with no overflow left in the last report). The
-  second skips that repair (``SKIP_INCREMENTAL_REPAIR``) and was stopped in
-  detailed route, unfinished, as was the ``ovf_part_guard`` run.
-* Pin access inside global and detailed route took most of the run time on
-  the loaded machine. Only the ``ovf_sched`` run reached the end of the flow,
-  so ``syn/pnr_report.py`` has read the reports of one real layout.
+* ``ovf_lane``, third run, with the lane's own copy of the bus register
+  index: global route finished with slow setup +0.534, slow hold +0.723,
+  fast setup +4.416 and fast hold +0.197, no failing endpoint, 24,642
+  instances. Detailed route was in its second iteration (19,357 violations
+  after the first) when the run was stopped after about three hours. The
+  first run failed in the incremental global route (GRT-0116), the second
+  failed the bus read path through the unit by -0.64 ns.
+* ``ovf_part_guard``, third run, with the guard's copies of the AXI check
+  slots and the track check moved into the track manager: clock tree
+  synthesis finished with slow setup +0.246, slow hold +0.482, fast setup
+  +1.722 and fast hold +0.050, 13,993 instances, and the run was stopped in
+  detailed route. The second run failed in clock tree synthesis, because
+  hold repair to the 0.2 ns margin of ``syn/config.mk`` reached the flow's
+  limit of delay cells (2,409, +21.9% area) on the inputs that go straight
+  into flops. This unit now repairs to 0.05 ns.
+* ``ovf_gate_match``, second run, with the registered free-slot search:
+  after clock tree synthesis slow setup -1.015 (total -18.4), slow hold
+  -0.959 (total -20.8), fast setup +3.952 and fast hold -0.783 (total
+  -91.6), 82,753 instances. Hold repair stopped at 926 delay cells with
+  -1.25 ns left at ``g_held[3].u_birth/valid_o``. The worst setup path runs
+  from ``slot_reset_slot_i`` through the free-slot encoder, lengthened by
+  three of those delay cells. The first run (older RTL) had -5.45 ns on the
+  search to ``list_slot_o``.
+* ``ovf_track_mgr``, second run, with the track read data registered behind
+  the macros: setup repair in clock tree synthesis ended at -0.159 ns on
+  ``slot_valid_o[36]`` (from -1.818 ns on ``rdata_o``), and hold repair
+  started from -2.696 ns on the inputs of ``u_finish`` and had not finished
+  when the run was stopped. The first run failed global route on congestion
+  between the output buffer macros (overflow 13,513).
+* Hold at a unit input is checked against a launch from the ideal clock
+  edge (``syn/unit.sdc``), while the capturing flops sit behind the unit's
+  own clock tree, about 0.4 ns deep in the scheduler and about 1.5 ns in
+  the matching unit at the slow corner. In the block both ends hang on one tree. The flow pads
+  every such input (3,367 delay cells in ``ovf_lane``, 1,958 in
+  ``ovf_part_guard``) and cannot pad the large units enough. A virtual port
+  clock with a tree latency was tried in these runs and does not hold,
+  because the flow writes the constraints after clock tree synthesis
+  without a virtual clock's latency. Counting port delays from a clock pin
+  of the unit's own tree (``-reference_pin``) is the next thing to try. The
+  clock tree synthesis of these runs still repaired with 0.20 ns of port
+  latency, and every later stage and all the figures above use the
+  constraints as committed.
+* Detailed route is the long stage here: 68 minutes for the 6,713 cells of
+  ``ovf_sched`` (the whole run 98 minutes) and more than two hours,
+  unfinished, for ``ovf_lane``, on a machine shared with synthesis and
+  simulation.
 
 Weaknesses
 ----------
@@ -91,14 +95,6 @@ Weaknesses
   cycles apart in the scene ``two_clients`` of ``make steps``, against a
   budget of 50. The final run of ``make steps`` shows at most 50, but nothing
   keeps a turn boundary from falling between two births.
-* The worst path before placement (``make synth``, +0.170 ns at the slow
-  corner, 65 levels) ran from the scheduler's turn flop through the grant,
-  the engine accept and the free-slot search of the matching unit to the
-  list SRAM address, because an ASSOC step reads its first list word in the
-  accept cycle. The accept now only picks the client's first read, which
-  waits in flops, in front of the list SRAM, and the search no longer
-  depends on it. ``make synth`` has not been run since, so the block's new
-  worst path is not known.
 * The birth slot search of the track manager serves one client a cycle,
   lowest first, so a client's free slot can lag about three cycles behind
   while lower clients wait too, and the frame control reads it without a
@@ -119,7 +115,7 @@ Weaknesses
   first, would give client 2 slots 66 to 99, so its wording should say
   which is meant.
 * The synthesized design is about four times the 150,000 cells that the plan
-  expected (611,704), mostly in the matrix engine and in the frame control
+  expected (623,096), mostly in the matrix engine and in the frame control
   of four clients with two frame contexts each (``make synth``, cells by unit
   in the README).
 
@@ -145,8 +141,9 @@ Not yet done
   only, and no build of 258 to 287 detections (mark rows in flops) or of
   1,000 is simulated (design review SC-1).
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
-  from commit 8de415d, so a later RTL change is not covered until the
-  netlist is made again. The harness drives one client and one short scene,
+  from commit 8de415d. The only later RTL change, to the birth search, pads
+  builds whose detection count is not a multiple of 32 and leaves the logic
+  of that build's 256 detections as it was. The harness drives one client and one short scene,
   and it runs without the cell timing (``-gno-specify``).
 
 Verification gaps

@@ -63,6 +63,7 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 |---|---|
 | `rtl/` | RTL, one module per file; `ovf_pkg.sv` holds the configuration struct and the shared types |
 | `rtl/ovf_full.f`, `ovf_min.f`, `ovf_mixed.f` | file lists of the shipped builds (4/512/1,024, 1/64/256 and 4/64/256) |
+| `rtl/ovf_odd.f` | file list of a build that is only checked, not shipped (3/100/300), for counts that are not powers of two |
 | `rtl/ucode/` | microcode source; `scripts/ucode_asm.py` generates `rtl/ovf_ucode_rom.sv` |
 | `scripts/` | generators of the microcode ROM (`ucode_asm.py`) and of the measurement unit's table and micro-program packages (`meas_tables.py`, `meas_ucode.py`), each with a `--check` run in `make lint` |
 | `dv/` | unit testbenches, top-level testbench, reference model, scenarios, mutant table |
@@ -81,9 +82,9 @@ and the `softfloatpy` package.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build, and the freshness checks of the three generated packages |
+| `make lint` | Verilator `-Wall` and slang on each shipped build and on the 3/100/300 check build, and the freshness checks of the three generated packages |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant, with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
+| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant (at two and at four clients), with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
 | `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets`, with the expected failures listed in `dv/tests/known_failures.txt` |
 | `make coverage` | runs `make test`, then merges the line, branch and cover-point data of its runs and checks them against the test plan (`doc/test_plan.rst`) |
 | `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time |
@@ -95,19 +96,21 @@ and the `softfloatpy` package.
 
 ## Release status
 
-This is not yet release 1.0. Every feature is in the RTL and no data
-corruption or hang is known, but `make pnr` has passed only on the scheduler
-(see Layout below and the known issues).
+This is release 1.0. Every feature is in the RTL, every top-level suite
+passes with the one expected failure listed in the known issues, and no data
+corruption or hang is known. Layout closes on the scheduler only. The lane,
+partition guard, matching unit and track manager are released as misses of
+`make pnr` with the best figure of their runs (see Layout below), and the
+whole block is synthesized and timed before placement only.
 
 ## Results
 
 Each figure names the make target that measured it. Targets are the
 customer's figures or the specification's step budgets (section Frame time).
 The simulation, coverage, formal and mutant figures come from one run of
-`.ci/run` on a clean clone of commit 375c9bc, which took 40 minutes 55
-seconds on an 8-core machine that was also running layout and synthesis
-jobs. A second run on commit 6b4d862, after the mark table fix and the
-document changes, passed in 23 minutes 45 seconds with the same figures. The frame-time scenes of `test-perf` run one client with an AXI latency
+`.ci/run` on a clean clone of commit 382d8f2, which took 25 minutes 55
+seconds on an 8-core machine, with the layout and synthesis jobs stopped
+for the length of the run. The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
@@ -117,7 +120,7 @@ that a ready or a response valid is withheld.
 | square root, reciprocal, reciprocal square root, atan2, sine, cosine | worst 0.51 ulp | 1 or 2 ulp | `test-meas` |
 | measurement call latency, MODEL / RSQRT / RECIP / SINCOS | 43 / 13 / 13 / 23 cycles | 48 / 16 / 16 / 40 | `test-meas` |
 | end-to-end scenarios against the float64 model | 19 scenarios, worst position error 0.022 mm | 1 cm | `test-e2e` |
-| parameter ends (1/64/256 and 4/64/256 builds) | 6 scenarios, worst position error 0.022 mm | 1 cm | `test-ends` |
+| parameter ends (1/64/256, 4/64/256 and 3/100/300 builds) | 9 scenarios, worst position error 0.022 mm | 1 cm | `test-ends` |
 | frame of 256 tracks and 1,024 detections, spread / clustered ranges | 132,551 / 137,960 cycles | 200,000 | `test-perf` |
 | the same, 32 groups of 8 / 8 groups of 32 contending tracks | 141,521 / 147,974 cycles | 200,000 | `test-perf` |
 | the same, all tracks in one window of 32 detections (7,696 proposals) | 121,334 cycles | 200,000 | `test-perf` |
@@ -134,7 +137,7 @@ that a ready or a response valid is withheld.
 | ASSOC per proposal, step start and end included, worst 64-proposal step / all steps | 2.52 / 2.04 cycles | 3 | `test-perf` |
 | largest UPDATE step, hit / miss | 163 / 6 cycles | 240 / 40 | `test-perf` |
 | BIRTH step / from one birth's start to the next | 46 / 50 cycles | 50 | `test-perf` |
-| RTL line and branch coverage | 98.3% and 96.9% | 90% | `coverage` |
+| RTL line and branch coverage | 98.4% and 97.0% | 90% | `coverage` |
 | cover points of the test plan | 133 points, 5 PART_FAULT bins excluded with their reason | all | `coverage` |
 | mutants, 30 live rows | 29 killed, m05 proved equivalent by eqy | no survivor | `mutants` |
 | partition guard | k-induction passes (unbounded) | | `prove-guard` |
@@ -142,60 +145,65 @@ that a ready or a response valid is withheld.
 | client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
 | read burst steering, beats of ended frames dropped | abc pdr passes (unbounded) | | `prove-rd` |
 | association one-to-one, 2 clients of 2 slots, 4 detections | k-induction passes (unbounded) | | `prove-assoc` |
+| the same, 4 clients of 2 slots | k-induction passes (unbounded) | | `prove-assoc4` |
 
 `make steps`, run after `.ci/run` on the same clone, meets every step budget
 in its four scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60
 with fewer, ASSOC 2.67 cycles a proposal over all steps, UPDATE 163 with a hit
 and 6 without, BIRTH 46 a step and 50 from one birth's start to the next.
 
-`make synth` of the full-size build, at commit 375c9bc (the RTL of this
-release but for the rounding of the mark table's depth, which is the same
-for every shipped build), maps to 611,704 cells and 102 SRAM macros (20 of
-1P 1024x64, 14 of 1P 2048x64, 64 of 1P 64x64 for the range marks, 4 of 2P
-256x32) in 26.4 mm². The worst setup slack before placement at the slow
-corner is +0.170 ns with no failing endpoint.
+`make synth` of the full-size build, from the RTL at commit 03179f9 (the
+RTL of this release but for the birth search fix, which leaves a build of
+1,024 detections unchanged), maps to 623,096 cells and 102 SRAM macros (20
+of 1P 1024x64, 14 of 1P 2048x64, 64 of 1P 64x64 for the range marks, 4 of
+2P 256x32) in 26.4 mm². The worst setup slack before placement at the slow
+corner is +1.289 ns, on the APB read data path from port to port, with no
+failing endpoint.
 
 | unit | cells |
 |---|---|
-| matrix engine | 194,192 |
-| frame control | 149,110 |
-| gating and association | 101,518 |
-| measurement unit | 68,393 |
-| host interface | 37,615 |
-| track manager | 29,406 |
-| partition guard | 10,355 |
-| scheduler | 6,091 |
-| memories and common | 15,024 |
+| matrix engine | 193,514 |
+| frame control | 148,843 |
+| gating and association | 111,382 |
+| measurement unit | 68,812 |
+| host interface | 38,617 |
+| track manager | 29,205 |
+| partition guard | 10,723 |
+| scheduler | 6,276 |
+| memories and common | 15,724 |
 
 ### Layout
 
-`make pnr` passes on `ovf_sched` only. Its layout finished with every net
-routed, no router DRC violation and positive setup and hold slack at the
-slow and fast corners (`syn/pnr_report.py` on the run of `pnr-sched`, made
-before the macro power grid joined `syn/config.mk`). The other units did not
-finish. The units ran from the RTL at commit 769e22c, of which `ovf_lane`,
-`ovf_part_guard` and `ovf_sched` are unchanged in this release, while
-`ovf_track_mgr` and `ovf_gate_match` changed after it. The table gives the
-stage each run reached and its corner timing (`syn/pnr_sta.tcl`), with worst
-slack and total negative slack in ns, from the routed database for
-`ovf_sched` and with parasitics estimated from placement for the others. The
-whole design is only synthesized and timed before placement (`make synth`).
+`make pnr` passes on `ovf_sched`: every net routed, no router DRC
+violation and positive setup and hold slack at the slow and fast corners
+(`syn/pnr_report.py` on the run of `pnr-sched`). The other four units were
+laid out from the RTL of this release and were stopped before the end of
+the flow when the release was cut. The table gives the stage each run
+reached and its corner timing, worst slack and total negative slack in ns,
+from the routed database for `ovf_sched` and with parasitics estimated from
+placement for the others (`syn/pnr_sta.tcl` and the same commands on the
+last finished stage). Each run is at least the unit's second, and the
+known issues give the earlier runs and what each unit needs next.
 
-| unit | stage reached | cells | util | slow setup | slow hold | fast setup | fast hold |
-|---|---|---|---|---|---|---|---|
-| `ovf_sched` | finished: every net routed, 0 DRC | 6,719 | 45.7% | +0.122 / 0 | +0.667 / 0 | +1.386 / 0 | +0.145 / 0 |
-| `ovf_part_guard` | detailed route, stopped unfinished | 14,146 | 53.9% | -1.755 / -3.59 | +0.799 / 0 | +0.563 / 0 | +0.195 / 0 |
-| `ovf_lane` | detailed route, stopped unfinished (second run) | 23,929 | 47.9% | -0.640 / -13.72 | +0.787 / 0 | +0.983 / 0 | +0.198 / 0 |
-| `ovf_track_mgr` | global route failed on congestion | 50,041 | 58.3% | -2.778 / -782.0 | -0.628 / -13.72 | +0.559 / 0 | -0.993 / -33.23 |
-| `ovf_gate_match` | clock tree, stopped before global route | 72,300 | 62.2% | -5.449 / -131.7 | -0.951 / -3.70 | -0.944 / -11.47 | -0.843 / -5.80 |
+| unit | stage reached | cells | slow setup | slow hold | fast setup | fast hold |
+|---|---|---|---|---|---|---|
+| `ovf_sched` | finished: 6,900 nets routed, 0 DRC, 45.5% utilization | 6,713 | +0.101 / 0 | +0.662 / 0 | +1.378 / 0 | +0.143 / 0 |
+| `ovf_lane` | global route, stopped in detailed route | 24,642 | +0.534 / 0 | +0.723 / 0 | +4.416 / 0 | +0.197 / 0 |
+| `ovf_part_guard` | clock tree, stopped in detailed route | 13,993 | +0.246 / 0 | +0.482 / 0 | +1.722 / 0 | +0.050 / 0 |
+| `ovf_gate_match` | clock tree, hold repair incomplete, stopped in global route | 82,753 | -1.015 / -18.4 | -0.959 / -20.8 | +3.952 / 0 | -0.783 / -91.6 |
+| `ovf_track_mgr` | placement, stopped in the hold repair of clock tree synthesis | | -0.159 after setup repair | -2.696 before hold repair | | |
 
-The known issues list the failing paths and what each unit needs next.
+The cell counts of the unfinished units are instances, tap and tie cells
+included. The `ovf_track_mgr` figures come from the log of its timing
+repair, which still timed the unit's ports with the 0.20 ns port clock
+latency that these runs tried (see the known issues).
 
 ### Gate level
 
 `make synth-min` maps the smallest build, from the RTL at commit 8de415d
 (with the retimes of the lane, partition guard, matching unit and track
-manager), to 414,511 cells and 10 SRAM macros with a worst setup slack before
+manager, and before the birth search fix, which leaves a build of 256
+detections unchanged), to 414,511 cells and 10 SRAM macros with a worst setup slack before
 placement of +1.797 ns. The synthesis took 38 minutes on 2 cores. On that
 netlist `make gl` passed both checks in 7 minutes 45 seconds. All 9 control
 outputs of the top (PREADY, PSLVERR, the AXI valids and readies, WLAST and
