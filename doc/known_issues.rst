@@ -36,10 +36,10 @@ fast corners.
   first run failed in the incremental global route (GRT-0116), the second
   failed the bus read path through the unit by -0.64 ns.
 * ``ovf_part_guard``, third run, with the guard's copies of the AXI check
-  slots and the track check moved into the track manager: clock tree
-  synthesis finished with slow setup +0.246, slow hold +0.482, fast setup
-  +1.722 and fast hold +0.050, 13,993 instances, and the run was stopped in
-  detailed route. The second run failed in clock tree synthesis, because
+  slots and the track check moved into the track manager: global route
+  finished with slow setup +0.437, slow hold +0.482, fast setup +1.722 and
+  fast hold +0.050, 14,008 instances, and the run was stopped in the first
+  iteration of detailed route. The second run failed in clock tree synthesis, because
   hold repair to the 0.2 ns margin of ``syn/config.mk`` reached the flow's
   limit of delay cells (2,409, +21.9% area) on the inputs that go straight
   into flops. This unit now repairs to 0.05 ns.

@@ -189,7 +189,7 @@ known issues give the earlier runs and what each unit needs next.
 |---|---|---|---|---|---|---|
 | `ovf_sched` | finished: 6,900 nets routed, 0 DRC, 45.5% utilization | 6,713 | +0.101 / 0 | +0.662 / 0 | +1.378 / 0 | +0.143 / 0 |
 | `ovf_lane` | global route, stopped in detailed route | 24,642 | +0.534 / 0 | +0.723 / 0 | +4.416 / 0 | +0.197 / 0 |
-| `ovf_part_guard` | clock tree, stopped in detailed route | 13,993 | +0.246 / 0 | +0.482 / 0 | +1.722 / 0 | +0.050 / 0 |
+| `ovf_part_guard` | global route, stopped in detailed route | 14,008 | +0.437 / 0 | +0.482 / 0 | +1.722 / 0 | +0.050 / 0 |
 | `ovf_gate_match` | clock tree, hold repair incomplete, stopped in global route | 82,753 | -1.015 / -18.4 | -0.959 / -20.8 | +3.952 / 0 | -0.783 / -91.6 |
 | `ovf_track_mgr` | placement, stopped in the hold repair of clock tree synthesis | | -0.159 after setup repair | -2.696 before hold repair | | |
 
