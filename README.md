@@ -110,7 +110,9 @@ customer's figures or the specification's step budgets (section Frame time).
 The simulation, coverage, formal and mutant figures come from one run of
 `.ci/run` on a clean clone of commit 382d8f2, which took 25 minutes 55
 seconds on an 8-core machine, with the layout and synthesis jobs stopped
-for the length of the run. The frame-time scenes of `test-perf` run one client with an AXI latency
+for the length of the run. A second run on commit 9e218d1, which changed
+only documents and `syn/unit.sdc`, passed in 21 minutes 53 seconds with the
+same figures. The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
