@@ -172,7 +172,6 @@ module ovf_gate_match
   logic [Tracks-1:0]    part_upper   [Clients];
   logic [Clients-1:0]   part_found;
   logic [SlotBits-1:0]  part_index   [Clients];
-  logic [Clients-1:0]   part_free_ok;
   logic [Clients-1:0]   free_ok_q;
   logic [SlotBits-1:0]  free_index_q [Clients];
 
@@ -212,8 +211,6 @@ module ovf_gate_match
       .valid_o (part_found[c]),
       .index_o (part_index[c])
     );
-
-    assign part_free_ok[c] = part_found[c];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,7 +218,7 @@ module ovf_gate_match
       free_ok_q    <= '0;
       free_index_q <= '{default: '0};
     end else begin
-      free_ok_q    <= part_free_ok;
+      free_ok_q    <= part_found;
       free_index_q <= part_index;
     end
   end
