@@ -8,7 +8,7 @@ FRAME_SEED_tb_det_store := 123
 
 include dv/coverage/sim.mk
 
-FRAME_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 -Irtl
+FRAME_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 -Irtl -Idv/unit
 
 SCHED_RTL := rtl/ovf_pkg.sv rtl/ovf_sched.sv
 FRAME_RTL := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_frame_rd.sv \
@@ -53,10 +53,10 @@ $(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) rtl/ovf_gate_pkg.sv rtl/ovf_sram
 	$(call sim_wrap,$@,$(FRAME_SEED_tb_frame))
 
 $(FRAME_BUILD)/tb_det_store/Vtb_det_store: $(STORE_RTL) dv/unit/tb_f32_pkg.sv \
-  dv/unit/tb_det_store.sv
+  dv/unit/tb_det_store.sv dv/unit/ovf_tb_unit_nested.svh
 	@mkdir -p $(dir $@)
 	$(call sim_sources,$@,$^)
-	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_det_store -Mdir $(dir $@) $^
+	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_det_store -Mdir $(dir $@) $(filter %.sv,$^)
 	$(call sim_wrap,$@,$(FRAME_SEED_tb_det_store))
 
 # Most package constants serve other units, so unit lint skips UNUSEDPARAM

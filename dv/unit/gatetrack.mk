@@ -12,13 +12,14 @@ GT_RTL := rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.
 	rtl/ovf_gate.sv rtl/ovf_track_out.sv rtl/ovf_track_finish.sv rtl/ovf_track_mgr.sv
 GT_TB := dv/unit/tb_f32_pkg.sv dv/unit/tb_det_store.sv dv/unit/tb_gate.sv dv/unit/tb_track.sv \
 	dv/unit/tb_gatetrack.sv
+GT_INCS := dv/unit/ovf_tb_unit_nested.svh
 GT_TESTS := tb_det_store tb_gate tb_track
 GT_SEED := 131
 
 include dv/coverage/sim.mk
 
 GT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
-	-MAKEFLAGS OPT_FAST=-O1
+	-Idv/unit -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: test-gatetrack lint-gatetrack
 
@@ -30,10 +31,10 @@ $(GT_BUILD)/tb_gatetrack.log: $(GT_BUILD)/sim/sim
 	! grep -q '^TEST FAILED' $@.part
 	mv $@.part $@
 
-$(GT_BUILD)/sim/sim: $(GT_RTL) $(GT_TB)
+$(GT_BUILD)/sim/sim: $(GT_RTL) $(GT_TB) $(GT_INCS)
 	@mkdir -p $(dir $@)
 	$(call sim_sources,$@,$^)
-	$(VERILATOR) $(GT_VFLAGS) --top-module tb_gatetrack -o sim -Mdir $(dir $@) $^
+	$(VERILATOR) $(GT_VFLAGS) --top-module tb_gatetrack -o sim -Mdir $(dir $@) $(filter %.sv,$^)
 	$(call sim_wrap,$@,$(GT_SEED))
 
 lint-gatetrack:

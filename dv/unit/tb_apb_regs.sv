@@ -15,6 +15,7 @@ module tb_apb_regs;
 
   localparam int unsigned ClientCount = Cfg.Clients;
   localparam int unsigned WatchdogCycles = 20_000;
+  localparam int unsigned ErrorLines = 0;  // every error is printed
   localparam logic [2:0] Privileged = 3'b001;
   localparam logic [2:0] User = 3'b000;
 
@@ -86,26 +87,7 @@ module tb_apb_regs;
   );
 
   // CLOCK, WATCHDOG AND ERRORS
-  int     errors = 0;
-  longint cycle = 0;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(WatchdogCycles)) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ovf_tb_unit_common.svh"
 
   // APB REQUESTER
   // Inputs change after the falling edge and the response is sampled just
@@ -466,9 +448,7 @@ module tb_apb_regs;
     read_reg(page(0) + 32'(RegMnk), 32'h332);
     read_reg(page(1) + 32'(RegRefused), 0);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -15,6 +15,7 @@ module tb_axi_mgr;
 
   localparam int unsigned ClientCount = Cfg.Clients;
   localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned ErrorLines = 0;  // every error is printed
   localparam int unsigned RandomReads = 150;  // per client
   localparam int unsigned RandomWrites = 60;  // per client
   localparam logic [63:0] WindowBase = 64'h10_0000_0000;
@@ -88,26 +89,7 @@ module tb_axi_mgr;
   );
 
   // CLOCK, WATCHDOG AND ERRORS
-  int errors = 0;
-  longint cycle = 0;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(WatchdogCycles)) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ovf_tb_unit_common.svh"
 
   // WINDOWS AND GUARD MODEL
   function automatic logic [63:0] base_of(int c);
@@ -667,9 +649,7 @@ module tb_axi_mgr;
     if (wr_golden.size() != 64) fail("writes after reset missing");
     $display("reset in mid-traffic checked");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -3,6 +3,7 @@ module tb_client_queue;
   import ovf_pkg::*;
 
   localparam int unsigned WatchdogCycles = 100_000;
+  localparam int unsigned ErrorLines = 19;
   localparam int unsigned RandomCycles = 20_000;
   localparam int unsigned Builds = 2;
 
@@ -76,26 +77,7 @@ module tb_client_queue;
   end
 
   // CLOCK, WATCHDOG AND ERRORS
-  int     errors = 0;
-  longint cycle = 0;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(WatchdogCycles)) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 20) $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ovf_tb_unit_common.svh"
 
   // MODEL
   ovf_desc_entry_t model_desc          [Builds] [$];
@@ -301,9 +283,7 @@ module tb_client_queue;
       if (reservation_refusals[b] < 10) fail("reservation rule hardly exercised");
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

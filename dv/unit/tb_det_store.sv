@@ -16,6 +16,7 @@ module tb_det_store #(
     AxiIdWidth:      4
   };
   localparam int unsigned MaxCycles = 20000;
+  localparam string TestName = "tb_det_store";
   localparam logic [31:0] Inf = 32'h7f80_0000;
   localparam logic [31:0] Nan = 32'h7fc0_0000;
   localparam logic [31:0] Pi  = 32'h4049_0fdb;
@@ -74,24 +75,8 @@ module tb_det_store #(
     .rd_data_o         (rd_data)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles && !done) begin
-      $display("TEST FAILED tb_det_store watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $display("ERROR %s", what);
-    end
-  endtask
+  // CLOCK, WATCHDOG AND CHECKS
+  `include "ovf_tb_unit_nested.svh"
 
   // Detections of the list, with what the store must do with each
   logic [31:0] list_range[$];
@@ -415,13 +400,7 @@ module tb_det_store #(
     check_buffer(1);
     check_buffer(0);
 
-    if (errors == 0) begin
-      $display("TEST PASSED tb_det_store");
-    end else begin
-      $display("TEST FAILED tb_det_store with %0d errors", errors);
-    end
-    done = 1'b1;
-    if (Standalone) $finish;
+    finish_test();
   end
 
 endmodule

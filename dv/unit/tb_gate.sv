@@ -18,6 +18,7 @@ module tb_gate #(
   localparam int unsigned Clients   = 2;
   localparam int unsigned Tracks    = 64;
   localparam int unsigned MaxCycles = 400000;
+  localparam string       TestName  = "tb_gate";
   localparam real         Far       = 1000.0;
   localparam int unsigned EngineLatency = 12;
 
@@ -34,13 +35,6 @@ module tb_gate #(
     wide = {bits[31], 11'(bits[30:23]) - 11'd127 + 11'd1023, bits[22:0], 29'd0};
     return $bitstoreal(wide);
   endfunction
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $display("ERROR %s", what);
-    end
-  endtask
 
   // DUT SIGNALS
   ovf_frame_ctx_t           frame_ctx [Clients];
@@ -174,17 +168,8 @@ module tb_gate #(
     .det_taken_o        (det_taken)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles && !done) begin
-      $display("TEST FAILED tb_gate watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
+  // CLOCK, WATCHDOG AND CHECKS
+  `include "ovf_tb_unit_nested.svh"
 
   // SCENE
   // Detection tags travel in the Doppler field, so the engine model can tell
@@ -1005,13 +990,7 @@ module tb_gate #(
     $display("24 random scenes: %0d ASSOC steps, %0d rescans; %0d proposals in %0d ASSOC steps in all",
              random_steps, random_rescans, proposals, assoc_steps);
 
-    if (errors == 0) begin
-      $display("TEST PASSED tb_gate");
-    end else begin
-      $display("TEST FAILED tb_gate with %0d errors", errors);
-    end
-    done = 1'b1;
-    if (Standalone) $finish;
+    finish_test();
   end
 
 endmodule

@@ -20,6 +20,7 @@ module tb_gate_birth #(
   localparam int unsigned TailFirst = Detections - 12;  // 288 in the build of 300
   localparam int unsigned RandomCycles = 20_000;
   localparam int unsigned WatchdogCycles = 100_000;
+  localparam int unsigned ErrorLines = 19;
 
   logic                     clk;
   logic                     rst_n;
@@ -40,26 +41,7 @@ module tb_gate_birth #(
   );
 
   // CLOCK, WATCHDOG AND ERRORS
-  int     errors = 0;
-  longint cycle = 0;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(WatchdogCycles)) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 20) $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ovf_tb_unit_common.svh"
 
   // MODEL
   // Lowest unheld index, or Detections when every entry is held
@@ -202,9 +184,7 @@ module tb_gate_birth #(
       fail("too few results of one kind");
     end
 
-    if (errors == 0) $display("TEST PASSED tb_gate_birth");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test("TEST PASSED tb_gate_birth");
   end
 
 endmodule

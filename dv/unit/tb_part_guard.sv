@@ -17,6 +17,7 @@ module tb_part_guard;
   localparam int unsigned ClientCount = Cfg.Clients;
   localparam int unsigned TrackCount = Cfg.Tracks;
   localparam int unsigned WatchdogCycles = 100_000;
+  localparam int unsigned ErrorLines = 19;
   localparam int unsigned RandomRounds = 3000;
 
   logic                             clk;
@@ -79,26 +80,7 @@ module tb_part_guard;
   );
 
   // CLOCK, WATCHDOG AND ERRORS
-  int     errors = 0;
-  longint cycle = 0;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(WatchdogCycles)) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 20) $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ovf_tb_unit_common.svh"
 
   // MODEL
   ovf_partition_t model_active[ClientCount];
@@ -437,9 +419,7 @@ module tb_part_guard;
     rst_n = 1'b1;
     check_active("second reset");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

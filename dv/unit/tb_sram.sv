@@ -2,6 +2,7 @@
 module tb_sram;
 
   localparam int unsigned WatchdogCycles = 50_000;
+  localparam int unsigned ErrorLines = 19;
   localparam int unsigned RandomCycles = 6000;
   localparam int unsigned Shapes1p = 6;
   localparam int unsigned Shapes2p = 3;
@@ -14,27 +15,10 @@ module tb_sram;
   localparam int unsigned Depth2p[Shapes2p] = '{1024, 512, 2000};
   localparam int unsigned Width2p[Shapes2p] = '{106, 16, 32};
 
-  logic   clk;
-  int     errors = 0;
-  longint cycle = 0;
+  logic clk;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(WatchdogCycles)) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 20) $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  // CLOCK, WATCHDOG AND ERRORS
+  `include "ovf_tb_unit_common.svh"
 
   function automatic logic [MaxWidth-1:0] random_word();
     return {$urandom, $urandom, $urandom, $urandom};
@@ -206,9 +190,7 @@ module tb_sram;
     repeat (RandomCycles + 5) @(posedge clk);
     $display("%0d reads checked", reads_checked);
     if (reads_checked < 1000) fail("too few reads");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -17,19 +17,13 @@ module tb_track #(
   localparam int unsigned Clients   = 2;
   localparam int unsigned Tracks    = 64;
   localparam int unsigned MaxCycles = 400000;
+  localparam string       TestName  = "tb_track";
 
   logic clk;
   logic rst_n;
   int   cycle;
   int   errors;
   bit   done;
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $display("ERROR %s", what);
-    end
-  endtask
 
   // DUT SIGNALS
   ovf_frame_ctx_t           frame_ctx [Clients];
@@ -129,16 +123,8 @@ module tb_track #(
     .wr_resp_error_i (wr_resp_error)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles && !done) begin
-      $display("TEST FAILED tb_track watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
+  // CLOCK, WATCHDOG AND CHECKS
+  `include "ovf_tb_unit_nested.svh"
 
   // PARTITION CHECK
   // Every granted engine or gate access outside its partition is reported
@@ -715,13 +701,7 @@ module tb_track #(
                    slot, 3);
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED tb_track");
-    end else begin
-      $display("TEST FAILED tb_track with %0d errors", errors);
-    end
-    done = 1'b1;
-    if (Standalone) $finish;
+    finish_test();
   end
 
 endmodule

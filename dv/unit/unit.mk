@@ -4,8 +4,9 @@ VERILATOR ?= verilator
 HOST_BUILD  := $(BUILD)/host
 
 include dv/coverage/sim.mk
-HOST_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 \
+HOST_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 -Idv/unit \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+HOST_INCS   := dv/unit/ovf_tb_unit_common.svh
 
 HOST_COMMON := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_rr_arb.sv rtl/ovf_fifo.sv
 HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_rd.sv rtl/ovf_axi_wr.sv rtl/ovf_axi_mgr.sv
@@ -46,10 +47,10 @@ test-unit: $(foreach t,$(HOST_TESTS),$(HOST_BUILD)/$(t).log)
 
 # One simulator and one log per testbench
 define HOST_TEST_RULES
-$(HOST_BUILD)/$(1)/V$(1): $(HOST_RTL_$(1)) dv/unit/$(1).sv
+$(HOST_BUILD)/$(1)/V$(1): $(HOST_RTL_$(1)) dv/unit/$(1).sv $(HOST_INCS)
 	@mkdir -p $(HOST_BUILD)/$(1)
 	$$(call sim_sources,$$@,$$^)
-	$(VERILATOR) $(HOST_VFLAGS) --top-module $(1) -Mdir $(HOST_BUILD)/$(1) $$^
+	$(VERILATOR) $(HOST_VFLAGS) --top-module $(1) -Mdir $(HOST_BUILD)/$(1) $$(filter %.sv,$$^)
 	$$(call sim_wrap,$$@,$(HOST_SEED_$(1)))
 
 $(HOST_BUILD)/$(1).log: $(HOST_BUILD)/$(1)/V$(1)
@@ -61,11 +62,12 @@ $(foreach t,$(filter-out tb_sram_macro tb_gate_birth_%,$(HOST_TESTS)),$(eval $(c
 # The birth search is built with a partial last group of 32 detections and
 # without one
 define HOST_BIRTH_RULES
-$(HOST_BUILD)/tb_gate_birth_$(1)/Vtb_gate_birth: $(HOST_RTL_tb_gate_birth) dv/unit/tb_gate_birth.sv
+$(HOST_BUILD)/tb_gate_birth_$(1)/Vtb_gate_birth: $(HOST_RTL_tb_gate_birth) dv/unit/tb_gate_birth.sv \
+  $(HOST_INCS)
 	@mkdir -p $(HOST_BUILD)/tb_gate_birth_$(1)
 	$$(call sim_sources,$$@,$$^)
 	$(VERILATOR) $(HOST_VFLAGS) --top-module tb_gate_birth -GDetections=$(1) \
-	  -Mdir $(HOST_BUILD)/tb_gate_birth_$(1) $$^
+	  -Mdir $(HOST_BUILD)/tb_gate_birth_$(1) $$(filter %.sv,$$^)
 	$$(call sim_wrap,$$@,$(HOST_SEED_tb_gate_birth_$(1)))
 
 $(HOST_BUILD)/tb_gate_birth_$(1).log: $(HOST_BUILD)/tb_gate_birth_$(1)/Vtb_gate_birth
@@ -74,14 +76,14 @@ endef
 
 $(foreach n,$(HOST_BIRTH_SIZES),$(eval $(call HOST_BIRTH_RULES,$(n))))
 
-$(HOST_BUILD)/tb_sram_macro/Vtb_sram: $(HOST_RTL_tb_sram) dv/unit/tb_sram.sv
+$(HOST_BUILD)/tb_sram_macro/Vtb_sram: $(HOST_RTL_tb_sram) dv/unit/tb_sram.sv $(HOST_INCS)
 	@test -f $(HOST_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  || { echo "SRAM models not found under PDK_ROOT"; exit 1; }
 	@mkdir -p $(HOST_BUILD)/tb_sram_macro
 	$(call sim_sources,$@,$^)
-	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 \
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style $(SIM_VFLAGS) -j 2 -Idv/unit \
 	  --top-module tb_sram -Mdir $(HOST_BUILD)/tb_sram_macro +define+SYNTHESIS +define+FUNCTIONAL \
-	  $^ $(HOST_MACRO_FILES)
+	  $(filter %.sv,$^) $(HOST_MACRO_FILES)
 	$(call sim_wrap,$@,$(HOST_SEED_tb_sram_macro))
 
 $(HOST_BUILD)/tb_sram_macro.log: $(HOST_BUILD)/tb_sram_macro/Vtb_sram
