@@ -1,7 +1,7 @@
 SBY ?= sby
 
 FORMAL_BUILD  := $(abspath $(BUILD))/formal
-FORMAL_PROOFS := guard sched queue rd assoc assoc4
+FORMAL_PROOFS := guard sched queue rd assoc assoc4 track
 
 .PHONY: formal $(addprefix prove-,$(FORMAL_PROOFS))
 
