@@ -158,6 +158,15 @@ Verification gaps
   two slots each, four stored detections and candidate distances below 8 (raw
   binary32 bits), so they say nothing about larger partitions or detection
   counts, or about a partition commit.
+* The track check proof (``make prove-track``) runs at two clients of eight
+  slots, with the track memory and the output buffer as stubs and the
+  partitions free. A write is therefore checked against its client's range
+  in the cycle it is taken, not in the later cycle in which the write buffer
+  stores it. The engine waits at most 20 cycles for the port in every case.
+  The gate unit's bound of 56 cycles holds only while the engine requests
+  for at most two cycles in a row and starts a finish after at least two
+  idle cycles of the finish phase, and the finish phase's own accesses have
+  no bound.
 * The scene ``assoc_four`` of ``make test-assoc`` places its soft reset by a
   fixed wait, tuned so that an ASSOC step of another client runs while the
   reset client's frame ends. It fails when a change of step timing moves the

@@ -168,8 +168,9 @@ Invariants
        on every output record
      - ``c_predict_npd``
    * - No write lands outside the owning partition
-     - ``tb_part_guard``; ``formal`` (partition guard, unbounded); the AXI
-       window check of the top-level testbench on every burst
+     - ``tb_part_guard``; ``formal`` (partition guard, and the track
+       manager's check at two clients of eight slots, both unbounded); the
+       AXI window check of the top-level testbench on every burst
      -
    * - Association is one-to-one
      - record checker against the model in ``test-e2e``; ``tb_gate`` with
@@ -326,4 +327,5 @@ Excluded cover points
 PART_FAULT is excluded from ``error_cg`` because the frame control checks
 every slot and address before it issues an access, so the partition guard
 refuses nothing that a top-level test can send. The guard itself is covered
-by ``tb_part_guard`` and by its formal proof.
+by ``tb_part_guard`` and by its formal proof, and the track check of the
+track manager by its own proof (``prove-track``).

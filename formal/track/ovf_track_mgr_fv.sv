@@ -2,27 +2,27 @@
 module ovf_track_mgr_fv
   import ovf_pkg::*;
 (
-  input logic                     clk_i,
-  input logic                     rst_ni,
-  input ovf_frame_ctx_t           frame_ctx_i    [2],
-  input ovf_partition_t           partition_i    [2],
-  input logic                     commit_clear_i,
-  input ovf_partition_t           commit_old_i,
-  input ovf_partition_t           commit_new_i,
-  input logic           [    1:0] client_clear_i,
-  input logic                     eng_valid_i,
-  input ovf_trk_req_t             eng_req_i,
-  input logic                     gate_valid_i,
-  input ovf_trk_req_t             gate_req_i,
-  input logic                     fin_valid_i,
-  input ovf_finish_req_t          fin_req_i,
-  input logic           [    1:0] out_start_i,
-  input logic           [    1:0] wr_req_ready_i,
-  input logic           [    1:0] wr_beat_ready_i,
-  input logic           [    1:0] wr_resp_valid_i,
-  input logic                     wr_resp_error_i,
-  input logic [TrackRowWidth-1:0] ram_rdata_i,    // read by the memory stub
-  input logic                     rec_write_i     // read by the output buffer stub
+  input logic                                clk_i,
+  input logic                                rst_ni,
+  input ovf_frame_ctx_t                      frame_ctx_i    [2],
+  input ovf_partition_t                      partition_i    [2],
+  input logic                                commit_clear_i,
+  input ovf_partition_t                      commit_old_i,
+  input ovf_partition_t                      commit_new_i,
+  input logic            [              1:0] client_clear_i,
+  input logic                                eng_valid_i,
+  input ovf_trk_req_t                        eng_req_i,
+  input logic                                gate_valid_i,
+  input ovf_trk_req_t                        gate_req_i,
+  input logic                                fin_valid_i,
+  input ovf_finish_req_t                     fin_req_i,
+  input logic            [              1:0] out_start_i,
+  input logic            [              1:0] wr_req_ready_i,
+  input logic            [              1:0] wr_beat_ready_i,
+  input logic            [              1:0] wr_resp_valid_i,
+  input logic                                wr_resp_error_i,
+  input logic            [TrackRowWidth-1:0] ram_rdata_i,    // read by the memory stub
+  input logic                                rec_write_i     // read by the output buffer stub
 );
 
   // The memory and the output buffer are stubs of this folder. The memory
@@ -183,9 +183,9 @@ module ovf_track_mgr_fv
   end
 
   // MEMORY PINS
-  logic                ram_req;
-  logic                ram_write;
-  logic [ RowBits-1:0] ram_addr;
+  logic                 ram_req;
+  logic                 ram_write;
+  logic [  RowBits-1:0] ram_addr;
   logic [SlotWidth-1:0] ram_slot;
 
   assign ram_req   = u_mgr.u_tracks.req_i;
@@ -242,7 +242,8 @@ module ovf_track_mgr_fv
   // requests for at most EngineRun cycles in a row and hands the finish a
   // new request only after EngineRun idle cycles of the finish. A trace
   // that breaks either rule clears fair_q, and the bound of the gate unit
-  // is asserted only while fair_q is set.
+  // is asserted only while fair_q is set. Both bounds are reached, and one
+  // cycle less fails.
   localparam int unsigned EngineRun  = 2;
   localparam int unsigned EngineWait = 20;
   localparam int unsigned GateWait   = 56;
@@ -284,7 +285,7 @@ module ovf_track_mgr_fv
       // one take a cycle
       assert (32'(eng_take) + 32'(gate_take) + 32'(own_take) <= 1);
 
-      // a read at the memory pins is the read taken in this cycle, in_range its range
+      // a read at the memory pins is the read taken in this cycle, inside its range
       if (ram_req && !ram_write) begin
         assert (take && !taken.write && in_range);
         assert (ram_addr == {taken.slot[SlotBits-1:0], taken.row});
@@ -292,14 +293,14 @@ module ovf_track_mgr_fv
                 && ram_slot <= partition_i[taken.client[0]].last);
       end
 
-      // a write at the memory pins is the write taken last, in_range its range at the take
+      // a write at the memory pins is the write taken last, inside its range at the take
       if (store) begin
         assert (pend_valid_q);
         assert (ram_addr == pend_addr_q);
         assert (ram_slot >= pend_first_q && ram_slot <= pend_last_q);
       end
 
-      // a taken read in_range its range goes to the memory at once
+      // a taken read inside its range goes to the memory at once
       if (take && !taken.write && in_range) begin
         assert (ram_req && !ram_write);
       end

@@ -68,7 +68,7 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 | `scripts/` | generators of the microcode ROM (`ucode_asm.py`) and of the measurement unit's table and micro-program packages (`meas_tables.py`, `meas_ucode.py`), each with a `--check` run in `make lint` |
 | `dv/` | unit testbenches, top-level testbench, reference model, scenarios, mutant table |
 | `doc/` | interface specification, unit notes, design review, known issues |
-| `formal/` | SymbiYosys proofs of the partition guard, the scheduler bound, the client queues, the read steering and the association |
+| `formal/` | SymbiYosys proofs of the partition guard, the track manager's partition check, the scheduler bound, the client queues, the read steering and the association |
 | `syn/` | OpenROAD flow configuration for IHP SG13G2, the constraints of the full build (`ovf.sdc`) and of single units (`unit.sdc`), the macro power grid and the report scripts |
 | `sw/ovf_regs.h` | register map and memory formats for software |
 
@@ -84,7 +84,7 @@ and the `softfloatpy` package.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build and on the 3/100/300 check build, and the freshness checks of the three generated packages |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | unbounded proofs of the partition guard, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant (at two and at four clients), with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
+| `make formal` | unbounded proofs of the partition guard, the track manager's partition check and port waits, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant (at two and at four clients), with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
 | `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets`, with the expected failures listed in `dv/tests/known_failures.txt` |
 | `make coverage` | runs `make test`, then merges the line, branch and cover-point data of its runs and checks them against the test plan (`doc/test_plan.rst`) |
 | `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time |
