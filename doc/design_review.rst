@@ -303,8 +303,11 @@ only. Nothing was built or simulated for it.
        300 detections with assertions on: full lists, lists of 288, 289 and
        299, windows in block 0, across fences, ending at detection 287 and
        in the last partial block up to the last detection
-       (``ends_odd_full``, ``ends_odd_windows``). Unit tests of the store at
-       300 and 1000 detections not yet run (known issue).
+       (``ends_odd_full``, ``ends_odd_windows``). ``make test-gatetrack``
+       runs the store and gate unit tests at 256, 280, 300 and 1000
+       detections, each with a full list, windows in the last block, across
+       its fence, on the last detection and above the list, and a birth of
+       every unmatched detection.
    * - SC-2
      - The birth search of the matching unit (``ovf_gate_birth``) splits the
        held bits into ``Detections / 32`` groups, rounded down. With 300

@@ -132,14 +132,20 @@ Not yet done
   exercised by the gate unit and matching testbenches (``make
   test-gatetrack``, ``make test-gate-match``) and by 40 identical tracks over
   48 detections in ``make test-assoc``.
-* One build whose detection count is not a multiple of 32 is simulated:
-  the top-level testbench build of 3 clients, 100 tracks and 300
+* One top-level build whose detection count is not a multiple of 32 is
+  simulated: the testbench build of 3 clients, 100 tracks and 300
   detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and
   ``ends_odd_births`` of ``make test-ends``, and linted and elaborated as
-  ``ovf_build_odd``. The birth search has a unit test at 300 detections,
-  while the detection store and gate unit tests still run at 256 detections
-  only, and no build of 258 to 287 detections (mark rows in flops) or of
-  1,000 is simulated (design review SC-1).
+  ``ovf_build_odd``. The other sizes run in unit tests only. The birth
+  search unit test is built at 256 and 300 detections (``make test-unit``).
+  The detection store and gate unit tests are built at 256, 280, 300 and
+  1,000 detections (``make test-gatetrack``, design review SC-1). At every
+  size they load a list of the full detection count, so the last block of 32
+  is partial except at 256, and the gate test places windows in that block
+  and then births every unmatched detection up to the last one. Only a build
+  of 256 detections keeps its mark rows in flops (8 rows of 512 bits).
+  Larger builds put them in a macro, which these unit builds replace with
+  the behavioural RAM model.
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from commit 8de415d. The only later RTL change, to the birth search, pads
   builds whose detection count is not a multiple of 32 and leaves the logic

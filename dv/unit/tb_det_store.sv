@@ -1,6 +1,7 @@
 // Unit test of the detection store: load checks, fences, two buffers and read back.
 module tb_det_store #(
-  parameter bit Standalone = 1'b1
+  parameter bit          Standalone = 1'b1,
+  parameter int unsigned Detections = 256
 );
   import ovf_pkg::*;
   import tb_f32_pkg::*;
@@ -8,14 +9,14 @@ module tb_det_store #(
   localparam ovf_cfg_t Cfg = '{
     Clients:         1,
     Tracks:          64,
-    Detections:      256,
+    Detections:      Detections,
     Lanes:           8,
     DescQueueDepth:  4,
     ComplQueueDepth: 4,
     AxiAddrWidth:    40,
     AxiIdWidth:      4
   };
-  localparam int unsigned MaxCycles = 20000;
+  localparam int unsigned MaxCycles = 20000 * Detections / 256;
   localparam logic [31:0] Inf = 32'h7f80_0000;
   localparam logic [31:0] Nan = 32'h7fc0_0000;
   localparam logic [31:0] Pi  = 32'h4049_0fdb;
@@ -317,29 +318,33 @@ module tb_det_store #(
     check_buffer(0);
 
     // FENCES OVER A FULL LIST, RANDOM GAPS
+    // The list is 40 longer than the buffer and no longer than the list
+    // index allows. Its first 100 entries hold the out-of-order ones, so the
+    // buffer fills at every size.
     clear_list();
     begin
       real value;
       value = 1.5;
-      for (int i = 0; i < 300; i++) begin
-        if (i % 7 == 3) begin
+      for (int i = 0; i < Detections + 40 && i < (1 << DetWidth); i++) begin
+        if (i % 7 == 3 && i < 100) begin
           push(f32(value - 1.0), 32'h0, 32'h0, 0);   // out of order
-        end else if (i < 257 + 40) begin
+        end else begin
           push(f32(value), 32'h3e80_0000, f32(real'(i)), 1);
         end
         if (i % 5 == 0) value += 0.5;
       end
     end
-    // The buffer holds 256, later detections are counted as rejected
+    // The buffer holds Detections, later detections are counted as rejected
     begin
       int kept;
       kept = 0;
       for (int i = 0; i < list_range.size(); i++) begin
         if (list_keep[i]) begin
           kept++;
-          if (kept > 256) list_keep[i] = 0;
+          if (kept > Detections) list_keep[i] = 0;
         end
       end
+      check(kept > Detections, $sformatf("the full list keeps only %0d", kept));
     end
     load_list(1, 30);
     check_buffer(1);

@@ -1,6 +1,7 @@
 // Unit test of the gate unit with two clients, their detection stores, a track memory model and an engine model.
 module tb_gate #(
-  parameter bit Standalone = 1'b1
+  parameter bit          Standalone = 1'b1,
+  parameter int unsigned Detections = 256
 );
   import ovf_pkg::*;
   import tb_f32_pkg::*;
@@ -8,7 +9,7 @@ module tb_gate #(
   localparam ovf_cfg_t Cfg = '{
     Clients:         2,
     Tracks:          64,
-    Detections:      256,
+    Detections:      Detections,
     Lanes:           8,
     DescQueueDepth:  4,
     ComplQueueDepth: 4,
@@ -854,6 +855,59 @@ module tb_gate #(
     foreach (rescans_of[s]) random_rescans += rescans_of[s];
   endtask
 
+  // A list of the full detection count, whose last block of 32 is partial
+  // unless the count is a multiple of 32. Windows lie in that block, across
+  // its fence, on the last detection, above the list and over all of it.
+  // Every detection that no track holds is then born in list order.
+  function automatic real full_range(int d);
+    return 10.0 + 0.125 * real'(d);
+  endfunction
+
+  task automatic scene_full();
+    localparam int N    = Detections;
+    localparam int Last = (N - 1) / FenceStride * FenceStride;   // first of the last block
+    localparam real Half = 0.0625;
+    int steps;
+    new_scene();
+    foreach (gate_steps_of[s]) gate_steps_of[s] = 0;
+    for (int d = 0; d < N; d++) det_range[0].push_back(full_range(d));
+
+    set_track(0, 0, full_range(Last) - Half, full_range(N - 1) + Half, 0, 0);
+    pair_dist[0][N - 1] = 1.0;
+    pair_dist[0][N - 6] = 4.0;
+    set_track(0, 1, full_range(Last - 3) - Half, full_range(Last + 2) + Half, 0, 0);
+    pair_dist[1][Last - 2] = 3.0;
+    pair_dist[1][Last + 1] = 2.0;
+    set_track(0, 2, full_range(N - 4) - Half, full_range(N - 2) + Half, 0, 0);
+    pair_dist[2][N - 3] = 1.5;
+    set_track(0, 3, full_range(N - 1), full_range(N - 1), 0, 0);
+    pair_dist[3][N - 1] = 0.5;
+    set_track(0, 4, full_range(N - 1) + 0.5, full_range(N - 1) + 2.0, 0, 0);
+    set_track(0, 5, 9.5, full_range(N - 1) + 1.0, 0, 0);
+    pair_dist[5][N - 2] = 2.5;
+    pair_dist[5][0]     = 6.0;
+    run_scene(steps);
+
+    check(expect_det_of_slot[0] == N - 6 && expect_det_of_slot[1] == Last + 1
+          && expect_det_of_slot[2] == N - 3 && expect_det_of_slot[3] == N - 1
+          && expect_det_of_slot[4] == -1 && expect_det_of_slot[5] == N - 2,
+          "reference of the full list");
+    $display("full list of %0d: reads of the windows %0d %0d %0d %0d %0d, GATE steps over the list %0d",
+             N, reads_of[0], reads_of[1], reads_of[2], reads_of[3], reads_of[4], gate_steps_of[5]);
+
+    // Entries in the window, one below, one above and two in flight
+    check(reads_of[0] <= N - Last + 4, $sformatf("last block window read %0d entries", reads_of[0]));
+    check(reads_of[1] <= 6 + 4, $sformatf("window across the last fence read %0d entries",
+                                          reads_of[1]));
+    check(reads_of[2] <= 3 + 4, $sformatf("window of three read %0d entries", reads_of[2]));
+    check(reads_of[3] <= 1 + 4, $sformatf("window of the last detection read %0d entries",
+                                          reads_of[3]));
+    check(reads_of[4] <= 4, $sformatf("window above the list read %0d entries", reads_of[4]));
+    check(gate_steps_of[5] >= (N + 31) / 32, $sformatf("window over the list ran %0d GATE steps",
+                                                       gate_steps_of[5]));
+    check_birth_candidates(0, 60);
+  endtask
+
   // TEST
   initial begin
     ovf_gate_rsp_t rsp;
@@ -1004,6 +1058,7 @@ module tb_gate #(
     for (int i = 0; i < 24; i++) scene_random();
     $display("24 random scenes: %0d ASSOC steps, %0d rescans; %0d proposals in %0d ASSOC steps in all",
              random_steps, random_rescans, proposals, assoc_steps);
+    scene_full();
 
     if (errors == 0) begin
       $display("TEST PASSED tb_gate");

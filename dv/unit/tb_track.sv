@@ -444,7 +444,8 @@ module tb_track #(
       end
       if (gate_valid && !gate_ready) gate_waits++;
     end
-    if (eng_rvalid) begin
+    // Read valids start from random values and settle at the first reset edge
+    if (rst_n && eng_rvalid) begin
       if (eng_expect.size() == 0) begin
         check(1'b0, "engine read data without a read");
       end else begin
@@ -454,7 +455,7 @@ module tb_track #(
                         e.data));
       end
     end
-    if (gate_rvalid) begin
+    if (rst_n && gate_rvalid) begin
       if (gate_expect.size() == 0) begin
         check(1'b0, "gate read data without a read");
       end else begin
