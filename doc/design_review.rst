@@ -325,6 +325,7 @@ only. Nothing was built or simulated for it.
      - ``tb_gate_birth`` in ``make test-unit``, built at 300 and 256
        detections, with a directed case of every detection below 299 held.
        It failed on the old search (2,175 errors) and passes on the fix.
+       Builds at 280 and 1000 detections were added later and pass.
        ``make lint`` and ``make elab`` now also read the 3/100/300 build
        (``ovf_build_odd``).
 

@@ -137,15 +137,15 @@ Not yet done
   detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and
   ``ends_odd_births`` of ``make test-ends``, and linted and elaborated as
   ``ovf_build_odd``. The other sizes run in unit tests only. The birth
-  search unit test is built at 256 and 300 detections (``make test-unit``).
-  The detection store and gate unit tests are built at 256, 280, 300 and
-  1,000 detections (``make test-gatetrack``, design review SC-1). At every
-  size they load a list of the full detection count, so the last block of 32
-  is partial except at 256, and the gate test places windows in that block
-  and then births every unmatched detection up to the last one. Only a build
-  of 256 detections keeps its mark rows in flops (8 rows of 512 bits).
-  Larger builds put them in a macro, which these unit builds replace with
-  the behavioural RAM model.
+  search unit test (``make test-unit``) and the detection store and gate
+  unit tests (``make test-gatetrack``, design review SC-1) are each built at
+  256, 280, 300 and 1,000 detections. At every size the store and gate
+  tests load a list of the full detection count, so the last block of 32 is
+  partial except at 256, and the gate test places windows in that block and
+  then births every unmatched detection up to the last one. Only a build of
+  256 detections keeps its mark rows in flops (8 rows of 512 bits). Larger
+  builds put them in a macro, which these unit builds replace with the
+  behavioural RAM model.
 * The gate-level checks (``make gl``) ran on the smallest build synthesized
   from commit 8de415d. The only later RTL change, to the birth search, pads
   builds whose detection count is not a multiple of 32 and leaves the logic

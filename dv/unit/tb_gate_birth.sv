@@ -87,7 +87,8 @@ module tb_gate_birth #(
   always @(posedge clk) begin
     if (!rst_n) begin
       edges = 0;
-      if (valid) fail("valid_o during reset");
+      // The output keeps its random start value up to the first edge in reset
+      if (valid && cycle > 0) fail("valid_o during reset");
     end else begin
       if (edges >= 2 && stored_d1 == stored_d2) begin
         automatic int free = lowest_free(held_d2);

@@ -15,7 +15,7 @@ HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
 HOST_RTL_tb_sram         := rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv
 HOST_RTL_tb_gate_birth   := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_gate_birth.sv
 
-HOST_BIRTH_SIZES := 300 256
+HOST_BIRTH_SIZES := 300 256 280 1000
 HOST_TESTS := tb_axi_mgr tb_client_queue tb_part_guard tb_apb_regs tb_sram tb_sram_macro \
   $(foreach n,$(HOST_BIRTH_SIZES),tb_gate_birth_$(n))
 
@@ -28,6 +28,8 @@ HOST_SEED_tb_sram         := 115
 HOST_SEED_tb_sram_macro   := 116
 HOST_SEED_tb_gate_birth_300 := 117
 HOST_SEED_tb_gate_birth_256 := 118
+HOST_SEED_tb_gate_birth_280 := 119
+HOST_SEED_tb_gate_birth_1000 := 120
 
 # The macro test runs the RAM testbench on the PDK's functional SRAM models
 HOST_SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -58,7 +60,7 @@ endef
 
 $(foreach t,$(filter-out tb_sram_macro tb_gate_birth_%,$(HOST_TESTS)),$(eval $(call HOST_TEST_RULES,$(t))))
 
-# The birth search is built with a partial last group of 32 detections and
+# The birth search is built with partial last groups of 32 detections and
 # without one
 define HOST_BIRTH_RULES
 $(HOST_BUILD)/tb_gate_birth_$(1)/Vtb_gate_birth: $(HOST_RTL_tb_gate_birth) dv/unit/tb_gate_birth.sv
