@@ -64,7 +64,8 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/gl/gl.mk
 
-UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack test-gate-match
+UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack \
+  test-gatetrack-sizes test-gate-match
 TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf test-ends \
 	test-buffers test-fairshare test-resets
 

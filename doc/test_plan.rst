@@ -103,6 +103,7 @@ Features
      -
    * - Detection validation and list order
      - ``test-e2e`` ``dr5_order_and_wall``, ``clutter``; ``tb_det_store``
+       (256, 300 and 1,000 detections)
      - ``error_cg.client_error`` rejected
    * - Filter arithmetic, FMA lanes and microcode
      - ``test-fma`` (softfloat, bit exact); ``test-engine``; ``test-e2e``
@@ -112,12 +113,13 @@ Features
      -
    * - Gating and greedy one-to-one association
      - ``test-e2e`` ``dr1_greedy``, ``dr6_wide_window``, ``clutter``;
-       ``test-review`` ``contend_32x8``; ``tb_gate``
+       ``test-review`` ``contend_32x8``; ``tb_gate`` (256, 300 and 1,000
+       detections)
      - association cover points, see below
    * - M-of-N confirmation, deletion, births, no free slot, OUT_CAP overflow
      - ``test-e2e`` ``m_of_n``, ``capacity_limits``; ``test-review``
        ``capacity_review``; ``tb_track``; ``test-unit`` ``tb_gate_birth``
-       (birth search at 300 and 256 detections)
+       (birth search at 256, 280, 300 and 1,000 detections)
      -
    * - Deficit round robin, preemption at step boundaries, fair share
      - ``test-frame`` ``tb_sched``; ``test-multi`` ``iso_equal``,
