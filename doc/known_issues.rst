@@ -128,10 +128,23 @@ Not yet done
   windows of at most 32 detections may not hold it. The largest built is
   6,912 (``ring_hits`` and ``ring_births`` in ``make test-perf``), and the
   frame-time bound counts 8,192 proposals.
-* A top-level scene forces no rescan of a truncated list. Rescans are
-  exercised by the gate unit and matching testbenches (``make
-  test-gatetrack``, ``make test-gate-match``) and by 40 identical tracks over
-  48 detections in ``make test-assoc``.
+* Rescans of truncated candidate lists are forced at the top level by three
+  scenes of ``make test-assoc``, each with one contending frame for each
+  client on the default build. In ``assoc_rescan_ladder``, 72 tracks at
+  distinct distances share 68 detections, so the tracks from 32 on hit after
+  one rescan, those from 64 on after two, and the last four miss after both.
+  Beside them one track passes with exactly 32 detections and loses them
+  all, and another takes its 33rd on a rescan of one entry. In
+  ``assoc_rescan_ties``, 70 identical tracks share 24 triples of identical
+  detections, so that the end of a list, after 32 and after 64 entries,
+  falls inside a triple. ``assoc_rescan_two_clients`` runs smaller forms of
+  both on two clients whose GATE and ASSOC steps interleave. Completions and
+  records are checked against the model, and the step log must show exactly
+  the rescans that the specification gives (49, 44, and 8 and 4). No frame
+  is ended early or soft-reset while a rescan is pending, and no rescan runs
+  on a smaller build. The gate unit and matching testbenches (``make
+  test-gatetrack``, ``make test-gate-match``) and ``wide_window_ties`` also
+  exercise rescans.
 * One build whose detection count is not a multiple of 32 is simulated:
   the top-level testbench build of 3 clients, 100 tracks and 300
   detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and

@@ -55,8 +55,9 @@ test-review: review-tb
 include dv/unit/gate_match.mk
 
 # Association cases on the default build: charge beside flooders, a held
-# detection contested in the next frame, windows past 32 candidates, and four
-# clients matching at once beside a soft reset.
+# detection contested in the next frame, windows past 32 candidates, four
+# clients matching at once beside a soft reset, and rescans of truncated
+# candidate lists.
 test-assoc: review-tb
 	python3 dv/model/assoc_ref.py --self-test
 	python3 dv/tests/run_multi.py --group assoc --build $(REVIEW_BUILD) --bin $(REVIEW_BIN) \

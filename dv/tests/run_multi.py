@@ -16,6 +16,7 @@ import run_ends as ends  # noqa: E402
 import scenarios_assoc as sa  # noqa: E402
 import scenarios_multi as sm  # noqa: E402
 import scenarios_perf as sp  # noqa: E402
+import scenarios_rescan as rs  # noqa: E402
 import scenarios_review as sr  # noqa: E402
 
 sys.path.insert(0, str(HERE.parent / "perf"))
@@ -24,6 +25,7 @@ import step_report  # noqa: E402
 sm.GROUPS.update(sr.GROUPS)
 sm.GROUPS.update(sa.GROUPS)
 sm.GROUPS["perf"].update(sp.SCENES)
+sm.GROUPS["assoc"].update(rs.SCENES)
 
 LATENCY_FACTOR = 4
 LATENCY_SLACK = 2000
@@ -559,7 +561,7 @@ def main(argv):
             name, cmd, scene = item
             (out / f"{name}.log").unlink(missing_ok=True)
             (out / f"{name}.steps").unlink(missing_ok=True)
-            if scene.meta.get("kind") in ("perf", "crowd"):
+            if scene.meta.get("kind") in ("perf", "crowd") or scene.meta.get("steps"):
                 return name, run_sim_steps(binary, cmd, out / f"{name}.log", args.max_cycles)
             return name, e2e.run_sim(binary, cmd, out / f"{name}.log", args.max_cycles)
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
