@@ -128,10 +128,12 @@ Not yet done
   windows of at most 32 detections may not hold it. The largest built is
   6,912 (``ring_hits`` and ``ring_births`` in ``make test-perf``), and the
   frame-time bound counts 8,192 proposals.
-* A top-level scene forces no rescan of a truncated list. Rescans are
-  exercised by the gate unit and matching testbenches (``make
-  test-gatetrack``, ``make test-gate-match``) and by 40 identical tracks over
-  48 detections in ``make test-assoc``.
+* Rescans of truncated candidate lists run at the top level in three scenes
+  of ``make test-assoc`` on the default build (``assoc_rescan_ladder``,
+  ``assoc_rescan_ties`` and ``assoc_rescan_two_clients``). They are checked
+  against the model and against the number of rescans that the
+  specification gives. No frame is ended early or soft-reset while a rescan
+  is pending, and no rescan runs on a smaller build.
 * One top-level build whose detection count is not a multiple of 32 is
   simulated: the testbench build of 3 clients, 100 tracks and 300
   detections, in the scenes ``ends_odd_full``, ``ends_odd_windows`` and

@@ -323,6 +323,12 @@ each of them:
 * ``c_tie_two_tracks``, a proposal that meets the holder of its detection
   at equal d^2, decided by slot.
 
+The scenes ``assoc_rescan_ladder``, ``assoc_rescan_ties`` and
+``assoc_rescan_two_clients`` run tracks that need one or two rescans, list
+ends that fall between detections of equal d^2, and rescans of two clients
+whose steps interleave. Their step logs must show exactly the rescans that
+the specification gives.
+
 Excluded cover points
 ---------------------
 
