@@ -6,8 +6,10 @@ rtl/ovf_meas_table_pkg.sv
 rtl/ovf_meas_ucode_pkg.sv
 # Units
 rtl/ovf_apb_regs.sv
+rtl/ovf_axi_issue.sv
 rtl/ovf_axi_mgr.sv
 rtl/ovf_axi_rd.sv
+rtl/ovf_axi_resp.sv
 rtl/ovf_axi_wr.sv
 rtl/ovf_client_queue.sv
 rtl/ovf_det_store.sv

@@ -58,6 +58,8 @@ UNIT_TESTS = {
             "rtl/ovf_axi_mgr.sv": "test-unit HOST_TESTS=tb_axi_mgr",
             "rtl/ovf_axi_rd.sv": "test-unit HOST_TESTS=tb_axi_mgr",
             "rtl/ovf_axi_wr.sv": "test-unit HOST_TESTS=tb_axi_mgr",
+            "rtl/ovf_axi_issue.sv": "test-unit HOST_TESTS=tb_axi_mgr",
+            "rtl/ovf_axi_resp.sv": "test-unit HOST_TESTS=tb_axi_mgr",
             "rtl/ovf_part_guard.sv": "test-unit HOST_TESTS=tb_part_guard",
             "rtl/ovf_fifo.sv": "test-unit",
             "rtl/ovf_rr_arb.sv": "test-unit",

@@ -8,7 +8,8 @@ HOST_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 HOST_COMMON := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_rr_arb.sv rtl/ovf_fifo.sv
-HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_rd.sv rtl/ovf_axi_wr.sv rtl/ovf_axi_mgr.sv
+HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_issue.sv rtl/ovf_axi_resp.sv rtl/ovf_axi_rd.sv \
+  rtl/ovf_axi_wr.sv rtl/ovf_axi_mgr.sv
 HOST_RTL_tb_client_queue := $(HOST_COMMON) rtl/ovf_client_queue.sv
 HOST_RTL_tb_part_guard   := $(HOST_COMMON) rtl/ovf_part_guard.sv
 HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
