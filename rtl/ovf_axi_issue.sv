@@ -3,7 +3,8 @@ module ovf_axi_issue
   import ovf_pkg::*;
 #(
   parameter int unsigned Clients    = 4,
-  parameter int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1
+  parameter int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1,
+  parameter int unsigned OffsetBits = $clog2(AxiBoundaryBytes / AxiBeatBytes)
 ) (
   input  logic                   clk_i,
   // Assertions disable on the reset, which is not a synchronous use
@@ -12,7 +13,7 @@ module ovf_axi_issue
   /* verilator lint_on SYNCASYNCNET */
   input  logic [    Clients-1:0] req_valid_i,
   input  logic [  AddrWidth-1:0] req_addr_i       [Clients],
-  input  logic [  AddrWidth-1:0] req_last_i       [Clients],
+  input  logic [ OffsetBits-1:0] req_end_i        [Clients],  // beat of the last byte in its page
   input  logic [            4:0] req_beats_i      [Clients],
   output logic [    Clients-1:0] req_take_o,
   input  logic                   room_i,                      // the queues can take the slot
@@ -40,6 +41,8 @@ module ovf_axi_issue
 );
 
   localparam int unsigned CountWidth = $clog2(AxiMaxOutstanding + 1);
+  localparam int unsigned PageBits = $clog2(AxiBoundaryBytes);
+  localparam int unsigned BeatBits = $clog2(AxiBeatBytes);
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -58,6 +61,7 @@ module ovf_axi_issue
   index_t                  arb_index;
   logic   [   Clients-1:0] arb_grant;
   logic                    take;
+  logic   [ AddrWidth-1:0] next_last;
   logic   [CountWidth-1:0] count_q                                           [Clients];
   logic   [   Clients-1:0] blocked_q;  // a refused burst is not yet answered
   logic                    ax_valid_q;
@@ -90,12 +94,17 @@ module ovf_axi_issue
   // room, also for a refused burst, so the guard result stays off the path
   // to the request ready.
   assign slot_advance = slot_valid_q && (!ax_valid_q || ax_ready_i) && room_i;
-  assign slot_issue   = slot_advance && chk_ok_i;
-  assign slot_refuse  = slot_advance && !chk_ok_i;
-  assign slot_free    = !slot_valid_q || slot_advance;
-  assign take         = arb_valid && slot_free;
+  assign slot_issue = slot_advance && chk_ok_i;
+  assign slot_refuse = slot_advance && !chk_ok_i;
+  assign slot_free = !slot_valid_q || slot_advance;
+  assign take = arb_valid && slot_free;
 
-  assign req_take_o   = take ? arb_grant : '0;
+  assign req_take_o = take ? arb_grant : '0;
+
+  // A burst never leaves the page of its first byte
+  assign next_last = {
+    req_addr_i[arb_index][AddrWidth-1:PageBits], req_end_i[arb_index], {BeatBits{1'b1}}
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,7 +118,7 @@ module ovf_axi_issue
       if (take) begin
         slot_client_q <= arb_index;
         slot_addr_q   <= req_addr_i[arb_index];
-        slot_last_q   <= req_last_i[arb_index];
+        slot_last_q   <= next_last;
         slot_beats_q  <= req_beats_i[arb_index];
       end
     end
@@ -130,7 +139,7 @@ module ovf_axi_issue
   assign chk_next_valid_o  = take;
   assign chk_next_client_o = ClientWidth'(arb_index);
   assign chk_next_addr_o   = req_addr_i[arb_index];
-  assign chk_next_last_o   = req_last_i[arb_index];
+  assign chk_next_last_o   = next_last;
 
   // ADDRESS REGISTER
   index_t                 ax_client_q;

@@ -56,11 +56,11 @@ module ovf_axi_rd
   // SPLIT AT 4 KB
   // A request that crosses a page goes out as the part up to the page end,
   // then the rest from the start of the next page.
-  logic [  Clients-1:0] second_q;
-  logic [AddrWidth-1:0] part_addr     [Clients];
-  logic [AddrWidth-1:0] part_last     [Clients];
-  logic [          4:0] part_beats    [Clients];
-  logic [  Clients-1:0] part_req_last;
+  logic    [  Clients-1:0] second_q;
+  logic    [AddrWidth-1:0] part_addr     [Clients];
+  offset_t                 part_end      [Clients];
+  logic    [          4:0] part_beats    [Clients];
+  logic    [  Clients-1:0] part_req_last;
 
   for (genvar c = 0; c < Clients; c++) begin : g_split
     logic    [         AddrWidth-1:0] addr;
@@ -70,7 +70,6 @@ module ovf_axi_rd
     logic    [          OffsetBits:0] room;  // beats left in the page
     logic                             crosses;
     logic    [                   4:0] first_beats;
-    offset_t                          end_offset;
 
     assign addr = rd_req_i[c].addr;
     assign page = addr[AddrWidth-1:PageBits];
@@ -84,15 +83,13 @@ module ovf_axi_rd
       if (!second_q[c]) begin
         part_beats[c]    = first_beats;
         part_req_last[c] = !crosses;
-        end_offset       = offset + offset_t'(first_beats) - 1'b1;
         part_addr[c]     = addr;
-        part_last[c]     = {page, end_offset, {BeatBits{1'b1}}};
+        part_end[c]      = offset + offset_t'(first_beats) - 1'b1;
       end else begin
         part_beats[c]    = rd_req_i[c].beats - 5'(room);
         part_req_last[c] = 1'b1;
-        end_offset       = offset_t'(part_beats[c]) - 1'b1;
         part_addr[c]     = {next_page, {PageBits{1'b0}}};
-        part_last[c]     = {next_page, end_offset, {BeatBits{1'b1}}};
+        part_end[c]      = offset_t'(part_beats[c]) - 1'b1;
       end
     end
   end
@@ -113,7 +110,7 @@ module ovf_axi_rd
     .rst_ni           (rst_ni),
     .req_valid_i      (rd_req_valid_i),
     .req_addr_i       (part_addr),
-    .req_last_i       (part_last),
+    .req_end_i        (part_end),
     .req_beats_i      (part_beats),
     .req_take_o       (req_take),
     .room_i           (1'b1),

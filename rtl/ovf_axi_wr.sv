@@ -61,17 +61,14 @@ module ovf_axi_wr
   // LAST BYTE OF EACH REQUEST
   // A request that would cross a page wraps its last byte below its first,
   // so the guard refuses it.
-  logic [AddrWidth-1:0] req_addr [Clients];
-  logic [AddrWidth-1:0] req_last [Clients];
-  logic [          4:0] req_beats[Clients];
+  logic [ AddrWidth-1:0] req_addr [Clients];
+  logic [OffsetBits-1:0] req_end  [Clients];
+  logic [           4:0] req_beats[Clients];
 
   for (genvar c = 0; c < Clients; c++) begin : g_last
-    logic [OffsetBits-1:0] end_offset;
-
-    assign end_offset = wr_req_i[c].addr[PageBits-1:BeatBits]
-                      + OffsetBits'(wr_req_i[c].beats) - 1'b1;
     assign req_addr[c] = wr_req_i[c].addr;
-    assign req_last[c] = {wr_req_i[c].addr[AddrWidth-1:PageBits], end_offset, {BeatBits{1'b1}}};
+    assign req_end[c]   = wr_req_i[c].addr[PageBits-1:BeatBits]
+                        + OffsetBits'(wr_req_i[c].beats) - 1'b1;
     assign req_beats[c] = wr_req_i[c].beats;
   end
 
@@ -91,7 +88,7 @@ module ovf_axi_wr
     .rst_ni           (rst_ni),
     .req_valid_i      (wr_req_valid_i),
     .req_addr_i       (req_addr),
-    .req_last_i       (req_last),
+    .req_end_i        (req_end),
     .req_beats_i      (req_beats),
     .req_take_o       (wr_req_ready_o),
     .room_i           (!order_full),
