@@ -4,6 +4,7 @@ rtl/ovf_gate_pkg.sv
 rtl/ovf_meas_pkg.sv
 rtl/ovf_meas_table_pkg.sv
 rtl/ovf_meas_ucode_pkg.sv
+rtl/ovf_sram_pkg.sv
 # Units
 rtl/ovf_apb_regs.sv
 rtl/ovf_axi_mgr.sv
@@ -47,6 +48,8 @@ rtl/ovf_rr_arb.sv
 rtl/ovf_sched.sv
 rtl/ovf_sram_1p.sv
 rtl/ovf_sram_2p.sv
+rtl/ovf_sram_decode.sv
+rtl/ovf_sram_tiles.sv
 rtl/ovf_track_finish.sv
 rtl/ovf_track_mgr.sv
 rtl/ovf_track_out.sv

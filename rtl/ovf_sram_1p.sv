@@ -15,9 +15,7 @@ module ovf_sram_1p #(
 );
 
 `ifdef SYNTHESIS
-  // Arrays above this size go to macros, smaller ones stay in flops
-  localparam int unsigned FlopBits = 4096;
-  localparam bit UseMacro = (Depth * Width > FlopBits);
+  localparam bit UseMacro = (Depth * Width > ovf_sram_pkg::FlopBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -32,75 +30,50 @@ module ovf_sram_1p #(
         (Depth <= 512)                     ? 512 :
         (Depth <= 1024 || MacroWidth < 64) ? 1024 : 2048;
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
-    localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned PaddedWidth = WidthTiles * MacroWidth;
-    localparam int unsigned SelectBits = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
-    localparam int unsigned WideAddrBits = MacroAddrBits + SelectBits;
+    localparam int unsigned WidthTiles = ovf_sram_pkg::tiles(Width, MacroWidth);
+    localparam int unsigned DepthTiles = ovf_sram_pkg::tiles(Depth, MacroDepth);
 
-    logic [WideAddrBits-1:0] wide_addr;
-    logic [ PaddedWidth-1:0] wide_wdata;
-    logic [ PaddedWidth-1:0] wide_wmask;
-    logic [  SelectBits-1:0] select;
-    logic [  SelectBits-1:0] select_q;
-    logic [ PaddedWidth-1:0] tile_rdata [DepthTiles];
+    logic [   DepthTiles-1:0] enable;
+    logic [MacroAddrBits-1:0] addr;
+    logic [   MacroWidth-1:0] wdata [WidthTiles];
+    logic [   MacroWidth-1:0] wmask [WidthTiles];
+    logic [   MacroWidth-1:0] rdata [DepthTiles][WidthTiles];
 
-    assign wide_addr  = WideAddrBits'(addr_i);
-    assign wide_wdata = PaddedWidth'(wdata_i);
-    assign wide_wmask = PaddedWidth'(wmask_i);
-    assign select     = wide_addr[WideAddrBits-1:MacroAddrBits];
-
-    // The output mux follows the tile of the last read
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        select_q <= select;
-      end
-    end
-
-    if (OutReg) begin : g_out_reg
-      // Flops behind every tile, so the long macro access ends at a flop and
-      // the depth mux runs in the next cycle. They load every cycle, as the
-      // macro output holds until its next read.
-      logic [PaddedWidth-1:0] tile_rdata_q[DepthTiles];
-      logic [ SelectBits-1:0] select_out_q;
-
-      always_ff @(posedge clk_i) begin
-        tile_rdata_q <= tile_rdata;
-        select_out_q <= select_q;
-      end
-
-      assign rdata_o = tile_rdata_q[select_out_q][Width-1:0];
-    end else begin : g_direct
-      assign rdata_o = tile_rdata[select_q][Width-1:0];
-    end
+    ovf_sram_tiles #(
+      .Depth      (Depth),
+      .Width      (Width),
+      .MacroDepth (MacroDepth),
+      .MacroWidth (MacroWidth),
+      .OutReg     (OutReg),
+      .AddrBits   (AddrBits)
+    ) u_tiles (
+      .clk_i        (clk_i),
+      .en_i         (req_i),
+      .rd_i         (req_i && !we_i),
+      .addr_i       (addr_i),
+      .wdata_i      (wdata_i),
+      .wmask_i      (wmask_i),
+      .rdata_o      (rdata_o),
+      .row_en_o     (enable),
+      .macro_addr_o (addr),
+      .tile_wdata_o (wdata),
+      .tile_wmask_o (wmask),
+      .tile_rdata_i (rdata)
+    );
 
     for (genvar row = 0; row < DepthTiles; row++) begin : g_row
-      logic enable;
-
-      assign enable = req_i && (select == SelectBits'(row));
-
       for (genvar column = 0; column < WidthTiles; column++) begin : g_column
-        logic [MacroAddrBits-1:0] addr;
-        logic [   MacroWidth-1:0] wdata;
-        logic [   MacroWidth-1:0] wmask;
-        logic [   MacroWidth-1:0] rdata;
-
-        assign addr = wide_addr[MacroAddrBits-1:0];
-        assign wdata = wide_wdata[column*MacroWidth+:MacroWidth];
-        assign wmask = wide_wmask[column*MacroWidth+:MacroWidth];
-        assign tile_rdata[row][column*MacroWidth+:MacroWidth] = rdata;
-
         `define OVF_SRAM_1P_MACRO(NAME) \
         NAME u_macro ( \
           .A_CLK       (clk_i), \
-          .A_MEN       (enable), \
+          .A_MEN       (enable[row]), \
           .A_WEN       (we_i), \
           .A_REN       (!we_i), \
           .A_ADDR      (addr), \
-          .A_DIN       (wdata), \
+          .A_DIN       (wdata[column]), \
           .A_DLY       (1'b1), \
-          .A_DOUT      (rdata), \
-          .A_BM        (wmask), \
+          .A_DOUT      (rdata[row][column]), \
+          .A_BM        (wmask[column]), \
           .A_BIST_CLK  (1'b0), \
           .A_BIST_EN   (1'b0), \
           .A_BIST_MEN  (1'b0), \

@@ -15,9 +15,7 @@ module ovf_sram_2p #(
 );
 
 `ifdef SYNTHESIS
-  // Arrays above this size go to macros, smaller ones stay in flops
-  localparam int unsigned FlopBits = 4096;
-  localparam bit UseMacro = (Depth * Width > FlopBits);
+  localparam bit UseMacro = (Depth * Width > ovf_sram_pkg::FlopBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -28,70 +26,67 @@ module ovf_sram_2p #(
     localparam int unsigned MacroWidth = (Width <= 16) ? 16 : 32;
     localparam int unsigned MacroDepth = (Depth <= 256) ? 256 : (Depth <= 512) ? 512 : 1024;
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
-    localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned PaddedWidth = WidthTiles * MacroWidth;
-    localparam int unsigned SelectBits = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
-    localparam int unsigned WideAddrBits = MacroAddrBits + SelectBits;
+    localparam int unsigned WidthTiles = ovf_sram_pkg::tiles(Width, MacroWidth);
+    localparam int unsigned DepthTiles = ovf_sram_pkg::tiles(Depth, MacroDepth);
 
-    logic [WideAddrBits-1:0] wide_wr_addr;
-    logic [WideAddrBits-1:0] wide_rd_addr;
-    logic [PaddedWidth-1:0] wide_wdata;
-    logic [PaddedWidth-1:0] wide_wmask;
-    logic [SelectBits-1:0] wr_select;
-    logic [SelectBits-1:0] rd_select;
-    logic [SelectBits-1:0] rd_select_q;
-    logic [PaddedWidth-1:0] tile_rdata[DepthTiles];
+    logic [   DepthTiles-1:0] wr_enable;
+    logic [   DepthTiles-1:0] rd_enable;
+    logic [MacroAddrBits-1:0] wr_addr;
+    logic [MacroAddrBits-1:0] rd_addr;
+    logic [   MacroWidth-1:0] wdata [WidthTiles];
+    logic [   MacroWidth-1:0] wmask [WidthTiles];
+    logic [   MacroWidth-1:0] rdata [DepthTiles][WidthTiles];
 
-    assign wide_wr_addr = WideAddrBits'(wr_addr_i);
-    assign wide_rd_addr = WideAddrBits'(rd_addr_i);
-    assign wide_wdata   = PaddedWidth'(wr_data_i);
-    assign wide_wmask   = PaddedWidth'(wr_mask_i);
-    assign wr_select    = wide_wr_addr[WideAddrBits-1:MacroAddrBits];
-    assign rd_select    = wide_rd_addr[WideAddrBits-1:MacroAddrBits];
+    ovf_sram_decode #(
+      .Depth      (Depth),
+      .MacroDepth (MacroDepth),
+      .AddrBits   (AddrBits)
+    ) u_wr_decode (
+      .en_i         (wr_en_i),
+      .addr_i       (wr_addr_i),
+      .row_en_o     (wr_enable),
+      .select_o     (),
+      .macro_addr_o (wr_addr)
+    );
 
-    // The output mux follows the tile of the last read
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_select_q <= rd_select;
-      end
-    end
-
-    assign rd_data_o = tile_rdata[rd_select_q][Width-1:0];
+    // The tiles decode the read port and split the write data
+    ovf_sram_tiles #(
+      .Depth      (Depth),
+      .Width      (Width),
+      .MacroDepth (MacroDepth),
+      .MacroWidth (MacroWidth),
+      .AddrBits   (AddrBits)
+    ) u_tiles (
+      .clk_i        (clk_i),
+      .en_i         (rd_en_i),
+      .rd_i         (rd_en_i),
+      .addr_i       (rd_addr_i),
+      .wdata_i      (wr_data_i),
+      .wmask_i      (wr_mask_i),
+      .rdata_o      (rd_data_o),
+      .row_en_o     (rd_enable),
+      .macro_addr_o (rd_addr),
+      .tile_wdata_o (wdata),
+      .tile_wmask_o (wmask),
+      .tile_rdata_i (rdata)
+    );
 
     for (genvar row = 0; row < DepthTiles; row++) begin : g_row
-      logic wr_enable;
-      logic rd_enable;
-
-      assign wr_enable = wr_en_i && (wr_select == SelectBits'(row));
-      assign rd_enable = rd_en_i && (rd_select == SelectBits'(row));
-
       for (genvar column = 0; column < WidthTiles; column++) begin : g_column
-        logic [MacroAddrBits-1:0] wr_addr;
-        logic [MacroAddrBits-1:0] rd_addr;
-        logic [   MacroWidth-1:0] wdata;
-        logic [   MacroWidth-1:0] wmask;
-        logic [   MacroWidth-1:0] rdata;
-        logic [   MacroWidth-1:0] unused_rdata;
-
-        assign wr_addr = wide_wr_addr[MacroAddrBits-1:0];
-        assign rd_addr = wide_rd_addr[MacroAddrBits-1:0];
-        assign wdata = wide_wdata[column*MacroWidth+:MacroWidth];
-        assign wmask = wide_wmask[column*MacroWidth+:MacroWidth];
-        assign tile_rdata[row][column*MacroWidth+:MacroWidth] = rdata;
+        logic [MacroWidth-1:0] unused_rdata;
 
         // Port A writes and port B reads
         `define OVF_SRAM_2P_MACRO(NAME) \
         NAME u_macro ( \
           .A_CLK       (clk_i), \
-          .A_MEN       (wr_enable), \
-          .A_WEN       (wr_enable), \
+          .A_MEN       (wr_enable[row]), \
+          .A_WEN       (wr_enable[row]), \
           .A_REN       (1'b0), \
           .A_ADDR      (wr_addr), \
-          .A_DIN       (wdata), \
+          .A_DIN       (wdata[column]), \
           .A_DLY       (1'b1), \
           .A_DOUT      (unused_rdata), \
-          .A_BM        (wmask), \
+          .A_BM        (wmask[column]), \
           .A_BIST_CLK  (1'b0), \
           .A_BIST_EN   (1'b0), \
           .A_BIST_MEN  (1'b0), \
@@ -101,13 +96,13 @@ module ovf_sram_2p #(
           .A_BIST_DIN  ('0), \
           .A_BIST_BM   ('0), \
           .B_CLK       (clk_i), \
-          .B_MEN       (rd_enable), \
+          .B_MEN       (rd_enable[row]), \
           .B_WEN       (1'b0), \
-          .B_REN       (rd_enable), \
+          .B_REN       (rd_enable[row]), \
           .B_ADDR      (rd_addr), \
           .B_DIN       ('0), \
           .B_DLY       (1'b1), \
-          .B_DOUT      (rdata), \
+          .B_DOUT      (rdata[row][column]), \
           .B_BM        ('0), \
           .B_BIST_CLK  (1'b0), \
           .B_BIST_EN   (1'b0), \

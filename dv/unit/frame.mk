@@ -14,7 +14,8 @@ SCHED_RTL := rtl/ovf_pkg.sv rtl/ovf_sched.sv
 FRAME_RTL := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_frame_rd.sv \
   rtl/ovf_frame_check.sv rtl/ovf_frame_next.sv rtl/ovf_frame_walk.sv rtl/ovf_frame_end.sv \
   rtl/ovf_frame_load.sv rtl/ovf_frame_run.sv rtl/ovf_frame_ctl.sv
-STORE_RTL := rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_sram_1p.sv rtl/ovf_det_store.sv
+STORE_RTL := rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_sram_pkg.sv rtl/ovf_sram_1p.sv \
+  rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv rtl/ovf_det_store.sv
 
 FRAME_TESTS := tb_sched tb_frame tb_det_store
 
@@ -45,7 +46,8 @@ $(FRAME_BUILD)/tb_det_store.log: $(FRAME_BUILD)/tb_det_store/Vtb_det_store
 	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status
 
 # The frame testbench runs the real detection store beside the frame control
-$(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) rtl/ovf_gate_pkg.sv rtl/ovf_sram_1p.sv \
+$(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) rtl/ovf_gate_pkg.sv rtl/ovf_sram_pkg.sv \
+  rtl/ovf_sram_1p.sv rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv \
   rtl/ovf_det_store.sv dv/unit/tb_frame.sv
 	@mkdir -p $(dir $@)
 	$(call sim_sources,$@,$^)

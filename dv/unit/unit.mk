@@ -12,7 +12,8 @@ HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_rd.sv rtl/ovf_axi_wr.sv r
 HOST_RTL_tb_client_queue := $(HOST_COMMON) rtl/ovf_client_queue.sv
 HOST_RTL_tb_part_guard   := $(HOST_COMMON) rtl/ovf_part_guard.sv
 HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
-HOST_RTL_tb_sram         := rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv
+HOST_RTL_tb_sram         := rtl/ovf_sram_pkg.sv rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv \
+	rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv
 HOST_RTL_tb_gate_birth   := rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_gate_birth.sv
 
 HOST_BIRTH_SIZES := 300 256
