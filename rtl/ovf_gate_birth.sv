@@ -25,12 +25,13 @@ module ovf_gate_birth
   logic [ Groups-1:0] group_valid_q;
   logic [LowBits-1:0] group_index_q [Groups];
 
-  logic [Padded-1:0] candidates;
+  logic [DetCountWidth-1:0] stored_q;
+  logic [       Padded-1:0] candidates;
 
-  // Entries at and above the stored count are never held, so the count is
-  // compared with the result instead of masking the vector. The last group
-  // of a build whose count is not a multiple of 32 is padded with entries
-  // that are never candidates.
+  // The count is compared with the lowest unheld entry instead of masking
+  // the vector, and it is registered beside the group results so that both
+  // come from the same cycle. The last group of a build whose count is not a
+  // multiple of 32 is padded with entries that are never candidates.
   assign candidates = Padded'(~held_i);
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
@@ -48,9 +49,11 @@ module ovf_gate_birth
     if (!rst_ni) begin
       group_valid_q <= '0;
       group_index_q <= '{default: '0};
+      stored_q      <= '0;
     end else begin
       group_valid_q <= group_valid;
       group_index_q <= group_index;
+      stored_q      <= stored_i;
     end
   end
 
@@ -72,9 +75,44 @@ module ovf_gate_birth
       valid_o <= 1'b0;
       next_o  <= '0;
     end else begin
-      valid_o <= any_valid && (DetCountWidth'({group, group_index_q[group]}) < stored_i);
+      valid_o <= any_valid && (DetCountWidth'({group, group_index_q[group]}) < stored_q);
       next_o  <= DetWidth'({group, group_index_q[group]});
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  localparam int unsigned AddrBits = $clog2(Detections);
+
+  // Inputs of two edges back, reset to a state without candidates
+  logic [   Detections-1:0] held_past_q   [2];
+  logic [DetCountWidth-1:0] stored_past_q [2];
+  logic [   Detections-1:0] below_result;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_past_q   <= '{default: '1};
+      stored_past_q <= '{default: '0};
+    end else begin
+      held_past_q   <= '{held_i, held_past_q[0]};
+      stored_past_q <= '{stored_i, stored_past_q[0]};
+    end
+  end
+
+  // Entries below the result, or below the count when there is none
+  always_comb begin
+    for (int unsigned i = 0; i < Detections; i++) begin
+      below_result[i] = valid_o ? (i < 32'(next_o)) : (i < 32'(stored_past_q[1]));
+    end
+  end
+
+  a_result_stored: assert property (valid_o |-> 32'(next_o) < 32'(stored_past_q[1]));
+  a_result_free: assert property (valid_o |-> !held_past_q[1][AddrBits'(next_o)]);
+  a_result_lowest: assert property ((held_past_q[1] | ~below_result) == '1);
+`endif
 
 endmodule

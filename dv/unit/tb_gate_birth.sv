@@ -1,4 +1,4 @@
-// Unit testbench of the birth search: random and directed held vectors against a word model.
+// Unit testbench of the birth search: directed, random and store-fill inputs against a word model.
 module tb_gate_birth #(
   parameter int unsigned Detections = 300
 );
@@ -19,6 +19,7 @@ module tb_gate_birth #(
   localparam int unsigned LastGroup = ((Detections - 1) / GroupSize) * GroupSize;
   localparam int unsigned TailFirst = Detections - 12;  // 288 in the build of 300
   localparam int unsigned RandomCycles = 20_000;
+  localparam int unsigned FillRuns = 24;
   localparam int unsigned WatchdogCycles = 100_000;
 
   logic                     clk;
@@ -62,18 +63,18 @@ module tb_gate_birth #(
   endfunction
 
   // MODEL
-  // Lowest unheld index, or Detections when every entry is held
-  function automatic int lowest_free(logic [Detections-1:0] bits);
-    for (int i = 0; i < Detections; i++) begin
+  // Lowest stored entry without a holder, or the count when there is none
+  function automatic int lowest_free(logic [Detections-1:0] bits, int count);
+    for (int i = 0; i < count; i++) begin
       if (!bits[i]) return i;
     end
-    return Detections;
+    return count;
   endfunction
 
   // CHECKER
-  // The output before an edge answers the inputs of two edges earlier. The
-  // count is read one edge later than the vector, so a result is checked
-  // only when the count stayed the same over both edges.
+  // The output before an edge answers the vector and count of two edges
+  // earlier. Every result is checked, including those whose count changed
+  // on the following edge.
   logic [   Detections-1:0] held_d1;
   logic [   Detections-1:0] held_d2;
   int                       stored_d1;
@@ -81,25 +82,29 @@ module tb_gate_birth #(
   int                       edges = 0;
   int                       checks = 0;
   int                       checks_valid = 0;
-  int                       checks_tail = 0;  // valid result in the last group
-  int                       checks_full = 0;  // every stored entry held
+  int                       checks_tail = 0;   // valid result in the last group
+  int                       checks_full = 0;   // every stored entry held
+  int                       checks_rise = 0;   // count rose on the next edge
+  int                       checks_clear = 0;  // count cleared on the next edge
 
   always @(posedge clk) begin
     if (!rst_n) begin
       edges = 0;
       if (valid) fail("valid_o during reset");
     end else begin
-      if (edges >= 2 && stored_d1 == stored_d2) begin
-        automatic int free = lowest_free(held_d2);
+      if (edges >= 2) begin
+        automatic int free = lowest_free(held_d2, stored_d2);
         automatic bit expect_valid = free < stored_d2;
         checks++;
         if (valid != expect_valid || (expect_valid && int'(next) != free)) begin
-          fail($sformatf("stored %0d, lowest free %0d: valid_o %0d next_o %0d", stored_d2, free,
-                         valid, next));
+          fail($sformatf("stored %0d then %0d, lowest free %0d: valid_o %0d next_o %0d",
+                         stored_d2, stored_d1, free, valid, next));
         end
         if (expect_valid) checks_valid++;
         if (expect_valid && free >= int'(LastGroup)) checks_tail++;
         if (!expect_valid && stored_d2 > 0) checks_full++;
+        if (stored_d1 > stored_d2) checks_rise++;
+        if (stored_d1 == 0 && stored_d2 > 0) checks_clear++;
       end
       edges++;
     end
@@ -153,6 +158,40 @@ module tb_gate_birth #(
     stored = DetCountWidth'(count);
   endtask
 
+  // The store adds at most one detection a cycle. Held bits are marked one
+  // at a time, or cover every stored entry but the last few. A client clear
+  // empties the held bits, and with an early end the run buffer too.
+  task automatic fill();
+    logic [Detections-1:0] bits = '0;
+    int count = 0;
+    int rate = $urandom_range(100, 30);
+    int clear_at = ($urandom_range(1) == 0) ? $urandom_range(Detections, 1) : Detections + 1;
+    int after_full = 0;
+    int lag;
+    while (after_full < 20) begin
+      @(negedge clk);
+      if (count < Detections && $urandom_range(99) < rate) count++;
+      case ($urandom_range(9))
+        0, 1, 2, 3, 4: begin
+          lag = $urandom_range(4);
+          lag = (lag < 3) ? 0 : lag - 2;
+          for (int i = 0; i < Detections; i++) bits[i] |= i + lag < count;
+        end
+        5, 6, 7: begin
+          if (count > 0) bits[$urandom_range(count - 1)] = 1'b1;
+        end
+        default: ;
+      endcase
+      if (count >= clear_at) begin
+        bits = '0;
+        if ($urandom_range(3) != 0) count = 0;
+        clear_at = Detections + 1;
+      end
+      drive(bits, count);
+      if (count == Detections) after_full++;
+    end
+  endtask
+
   // Holds one vector and count over two edges and checks the result directly
   task automatic directed(int below, int count, bit expect_valid, int expect_next, string what);
     logic [Detections-1:0] bits = '0;
@@ -194,11 +233,17 @@ module tb_gate_birth #(
         drive(random_held(count), count);
       end
     end
+
+    // Store fills
+    for (int unsigned r = 0; r < FillRuns; r++) fill();
     repeat (3) @(negedge clk);
 
     $display("%0d results checked, %0d valid, %0d in the last group, %0d with every entry held",
              checks, checks_valid, checks_tail, checks_full);
-    if (checks_tail < 100 || checks_full < 100 || checks < int'(RandomCycles) / 2) begin
+    $display("%0d results with the count rising and %0d with it cleared on the next edge",
+             checks_rise, checks_clear);
+    if (checks_tail < 100 || checks_full < 100 || checks < int'(RandomCycles) / 2
+        || checks_rise < 1000 || checks_clear < 100) begin
       fail("too few results of one kind");
     end
 
