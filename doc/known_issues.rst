@@ -102,10 +102,14 @@ Weaknesses
   slot is only taken by its own client's births, so a stale slot is one
   that was free a few cycles earlier. This was argued from the RTL, not
   tested, and ``a_birth_into_free`` would catch a wrong slot in simulation.
-* The birth candidate search samples the stored count one cycle after the
-  held bits. Its result is right while the count stays steady during a
-  search, which holds during BIRTH steps. This was read in the RTL, and the
-  unit test checks only results whose count was steady.
+* The birth candidate search registers the stored count beside its group
+  results, so every result answers the held bits and the count of one cycle,
+  two cycles later. After a client clear it can therefore still name a
+  detection of the cleared store for two cycles. Frame control starts no
+  BIRTH step that soon after a clear, which was read in the RTL and is not
+  checked by an assertion. The search's assertions and its unit test at 300
+  and 256 detections check every result, with the count rising and cleared
+  during searches.
 * With a track count that the client count does not divide, the reset
   partitions of the RTL and the model give every client ``Tracks / Clients``
   slots, rounded down, so that the last slots belong to no client until
