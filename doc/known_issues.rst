@@ -107,9 +107,9 @@ Weaknesses
   two cycles later. After a client clear it can therefore still name a
   detection of the cleared store for two cycles. Frame control starts no
   BIRTH step that soon after a clear, which was read in the RTL and is not
-  checked by an assertion. The search's assertions and its unit test at 300
-  and 256 detections check every result, with the count rising and cleared
-  during searches.
+  checked by an assertion. The search's assertions and its unit test at 256,
+  280, 300 and 1,000 detections check every result, with the count rising
+  and cleared during searches.
 * With a track count that the client count does not divide, the reset
   partitions of the RTL and the model give every client ``Tracks / Clients``
   slots, rounded down, so that the last slots belong to no client until
