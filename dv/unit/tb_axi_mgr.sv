@@ -23,6 +23,13 @@ module tb_axi_mgr;
   localparam logic [63:0] WriteOffset = 64'h8_0000;  // writes use the upper half
   localparam logic [63:0] ErrorPage = 64'h4_0000;  // this page answers SLVERR
 
+  typedef struct packed {
+    logic                   valid;
+    logic [ClientWidth-1:0] client;
+    logic [AddrWidth-1:0]   addr;
+    logic [AddrWidth-1:0]   last;
+  } check_slot_t;
+
   logic                           clk;
   logic                           rst_n;
 
@@ -53,6 +60,10 @@ module tb_axi_mgr;
   logic         [  AddrWidth-1:0] wr_chk_addr;
   logic         [  AddrWidth-1:0] wr_chk_last;
   logic                           wr_chk_ok;
+  check_slot_t                    rd_chk_next;
+  check_slot_t                    wr_chk_next;
+  logic                           rd_chk_load;
+  logic                           wr_chk_load;
 
   ovf_axi_mgr #(
     .Cfg(Cfg)
@@ -80,11 +91,21 @@ module tb_axi_mgr;
     .rd_chk_client_o (rd_chk_client),
     .rd_chk_addr_o   (rd_chk_addr),
     .rd_chk_last_o   (rd_chk_last),
+    .rd_chk_load_o   (rd_chk_load),
+    .rd_chk_next_valid_o (rd_chk_next.valid),
+    .rd_chk_next_client_o(rd_chk_next.client),
+    .rd_chk_next_addr_o  (rd_chk_next.addr),
+    .rd_chk_next_last_o  (rd_chk_next.last),
     .rd_chk_ok_i     (rd_chk_ok),
     .wr_chk_valid_o  (wr_chk_valid),
     .wr_chk_client_o (wr_chk_client),
     .wr_chk_addr_o   (wr_chk_addr),
     .wr_chk_last_o   (wr_chk_last),
+    .wr_chk_load_o   (wr_chk_load),
+    .wr_chk_next_valid_o (wr_chk_next.valid),
+    .wr_chk_next_client_o(wr_chk_next.client),
+    .wr_chk_next_addr_o  (wr_chk_next.addr),
+    .wr_chk_next_last_o  (wr_chk_next.last),
     .wr_chk_ok_i     (wr_chk_ok)
   );
 
@@ -104,8 +125,36 @@ module tb_axi_mgr;
     return first <= last && first >= base_of(c) && last <= limit_of(c);
   endfunction
 
-  assign rd_chk_ok = in_window(int'(rd_chk_client), rd_chk_addr, rd_chk_last);
-  assign wr_chk_ok = in_window(int'(wr_chk_client), wr_chk_addr, wr_chk_last);
+  // As in the partition guard, each check is answered from a copy of the
+  // slot loaded from the next-slot outputs, and the copy must follow the slot.
+  check_slot_t rd_copy;
+  check_slot_t wr_copy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_copy <= '0;
+      wr_copy <= '0;
+    end else begin
+      if (rd_chk_load) rd_copy <= rd_chk_next;
+      if (wr_chk_load) wr_copy <= wr_chk_next;
+    end
+  end
+
+  assign rd_chk_ok = in_window(int'(rd_copy.client), rd_copy.addr, rd_copy.last);
+  assign wr_chk_ok = in_window(int'(wr_copy.client), wr_copy.addr, wr_copy.last);
+
+  always @(negedge clk) begin
+    if (rst_n && (rd_copy.valid != rd_chk_valid
+                  || rd_chk_valid && rd_copy != {1'b1, rd_chk_client, rd_chk_addr, rd_chk_last})) begin
+      fail($sformatf("read slot copy %p, slot %0b %0d %h %h", rd_copy, rd_chk_valid, rd_chk_client,
+                     rd_chk_addr, rd_chk_last));
+    end
+    if (rst_n && (wr_copy.valid != wr_chk_valid
+                  || wr_chk_valid && wr_copy != {1'b1, wr_chk_client, wr_chk_addr, wr_chk_last})) begin
+      fail($sformatf("write slot copy %p, slot %0b %0d %h %h", wr_copy, wr_chk_valid, wr_chk_client,
+                     wr_chk_addr, wr_chk_last));
+    end
+  end
 
   function automatic logic [63:0] pattern(logic [63:0] addr);
     return {addr[31:0] ^ 32'h5a5a_0f0f, addr[39:8]};
