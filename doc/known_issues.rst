@@ -21,28 +21,33 @@ Layout
 ------
 
 ``make pnr`` passes on ``ovf_sched`` only. The other four units were laid
-out from the RTL of this release, each for at least the second time, and
-none reached the end of the flow before the release was cut, so each is a
-listed miss with the best figure of its runs. Unless a stage is named, the
-slacks are the corner timing of the last finished stage with parasitics
-estimated from placement, worst setup and hold slack in ns at the slow and
-fast corners.
+out at least twice each, and none reached the end of the flow before the
+release was cut, so each is a listed miss with the best figure of its runs.
+The lane and the partition guard were laid out from the RTL of this release.
+The matching unit and the track manager were laid out before the birth
+search's count register and the shared SRAM tiling modules were added. Unless
+a stage is named, the slacks are the corner timing of the last finished
+stage with parasitics estimated from placement, worst setup and hold slack in
+ns at the slow and fast corners.
 
-* ``ovf_lane``, third run, with the lane's own copy of the bus register
-  index: global route finished with slow setup +0.534, slow hold +0.723,
-  fast setup +4.416 and fast hold +0.197, no failing endpoint, 24,642
-  instances. Detailed route was in its second iteration (19,357 violations
-  after the first) when the run was stopped after about three hours. The
-  first run failed in the incremental global route (GRT-0116), the second
-  failed the bus read path through the unit by -0.64 ns.
-* ``ovf_part_guard``, third run, with the guard's copies of the AXI check
-  slots and the track check moved into the track manager: global route
-  finished with slow setup +0.437, slow hold +0.482, fast setup +1.722 and
-  fast hold +0.050, 14,008 instances, and the run was stopped in the first
-  iteration of detailed route. The second run failed in clock tree synthesis, because
-  hold repair to the 0.2 ns margin of ``syn/config.mk`` reached the flow's
-  limit of delay cells (2,409, +21.9% area) on the inputs that go straight
-  into flops. This unit now repairs to 0.05 ns.
+* ``ovf_lane``, fourth run, with the committed constraints in every stage:
+  global route finished with slow setup +0.799, slow hold +0.770, fast setup
+  +4.593 and fast hold +0.200, no failing endpoint, 24,652 instances of which
+  3,372 are hold buffers, and the run was stopped in detailed route. The
+  third run reached global route with similar figures and was stopped in the
+  second iteration of detailed route (19,357 violations after the first),
+  after about three hours. The first run failed in the incremental global
+  route (GRT-0116), the second failed the bus read path through the unit by
+  -0.64 ns.
+* ``ovf_part_guard``, fourth run, with the committed constraints in every
+  stage: global route finished with slow setup +0.422, slow hold +0.473,
+  fast setup +1.729 and fast hold +0.049, 13,996 instances of which 625 are
+  hold buffers, and the run was stopped in detailed route. The third run
+  reached global route with similar figures. The second run failed in clock
+  tree synthesis, because hold repair to the 0.2 ns margin of
+  ``syn/config.mk`` reached the flow's limit of delay cells (2,409, +21.9%
+  area) on the inputs that go straight into flops. This unit now repairs to
+  0.05 ns.
 * ``ovf_gate_match``, second run, with the registered free-slot search:
   after clock tree synthesis slow setup -1.015 (total -18.4), slow hold
   -0.959 (total -20.8), fast setup +3.952 and fast hold -0.783 (total
@@ -59,17 +64,16 @@ fast corners.
   between the output buffer macros (overflow 13,513).
 * Hold at a unit input is checked against a launch from the ideal clock
   edge (``syn/unit.sdc``), while the capturing flops sit behind the unit's
-  own clock tree, about 0.4 ns deep in the scheduler and about 1.5 ns in
-  the matching unit at the slow corner. In the block both ends hang on one tree. The flow pads
-  every such input (3,367 delay cells in ``ovf_lane``, 1,958 in
-  ``ovf_part_guard``) and cannot pad the large units enough. A virtual port
-  clock with a tree latency was tried in these runs and does not hold,
-  because the flow writes the constraints after clock tree synthesis
-  without a virtual clock's latency. Counting port delays from a clock pin
-  of the unit's own tree (``-reference_pin``) is the next thing to try. The
-  clock tree synthesis of these runs still repaired with 0.20 ns of port
-  latency, and every later stage and all the figures above use the
-  constraints as committed.
+  own clock tree, about 0.4 ns deep in the scheduler and about 1.5 ns in the
+  matching unit at the slow corner. In the block both ends hang on one
+  tree. The flow pads every such input (3,372 delay cells in ``ovf_lane``)
+  and cannot pad the large units enough. A virtual port clock with a tree
+  latency was tried in the third runs and does not hold, because the flow
+  writes the constraints after clock tree synthesis without a virtual
+  clock's latency. Those runs still repaired with 0.20 ns of port latency in
+  clock tree synthesis, and the fourth runs above used the committed
+  constraints throughout. Counting port delays from a clock pin of the
+  unit's own tree (``-reference_pin``) is the next thing to try.
 * Detailed route is the long stage here: 68 minutes for the 6,713 cells of
   ``ovf_sched`` (the whole run 98 minutes) and more than two hours,
   unfinished, for ``ovf_lane``, on a machine shared with synthesis and

@@ -108,11 +108,11 @@ whole block is synthesized and timed before placement only.
 Each figure names the make target that measured it. Targets are the
 customer's figures or the specification's step budgets (section Frame time).
 The simulation, coverage, formal and mutant figures come from one run of
-`.ci/run` on a clean clone of commit 382d8f2, which took 25 minutes 55
+`.ci/run` on a clean clone of commit f14d2bc, which took 24 minutes 50
 seconds on an 8-core machine, with the layout and synthesis jobs stopped
-for the length of the run. A second run on commit 9e218d1, which changed
-only documents and `syn/unit.sdc`, passed in 21 minutes 53 seconds with the
-same figures. The frame-time scenes of `test-perf` run one client with an AXI latency
+for the length of the run. The only later change to a test is the AXI unit
+testbench, which now answers its checks from copies of the check slots
+(`make test-unit`). The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
@@ -139,10 +139,11 @@ that a ready or a response valid is withheld.
 | ASSOC per proposal, step start and end included, worst 64-proposal step / all steps | 2.52 / 2.04 cycles | 3 | `test-perf` |
 | largest UPDATE step, hit / miss | 163 / 6 cycles | 240 / 40 | `test-perf` |
 | BIRTH step / from one birth's start to the next | 46 / 50 cycles | 50 | `test-perf` |
-| RTL line and branch coverage | 98.4% and 97.0% | 90% | `coverage` |
+| RTL line and branch coverage | 98.3% and 97.1% | 90% | `coverage` |
 | cover points of the test plan | 133 points, 5 PART_FAULT bins excluded with their reason | all | `coverage` |
 | mutants, 30 live rows | 29 killed, m05 proved equivalent by eqy | no survivor | `mutants` |
 | partition guard | k-induction passes (unbounded) | | `prove-guard` |
+| track manager, every track memory access inside its client's partition, one fault per refused request, port waits, 2 clients of 8 slots | abc pdr passes (unbounded) | | `prove-track` |
 | scheduler bound, a ready client waits at most Clients-1 turns | abc pdr passes (unbounded), 3 clients | | `prove-sched` |
 | client queues, push order, one completion each, reservation | abc pdr passes (unbounded), depths 2 and 3 | | `prove-queue` |
 | read burst steering, beats of ended frames dropped | abc pdr passes (unbounded) | | `prove-rd` |
@@ -154,13 +155,14 @@ in its four scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60
 with fewer, ASSOC 2.67 cycles a proposal over all steps, UPDATE 163 with a hit
 and 6 without, BIRTH 46 a step and 50 from one birth's start to the next.
 
-`make synth` of the full-size build, from the RTL at commit 03179f9 (the
-RTL of this release but for the birth search fix, which leaves a build of
-1,024 detections unchanged), maps to 623,096 cells and 102 SRAM macros (20
+`make synth` of the full-size build, from the RTL at commit 03179f9, maps to 623,096 cells and 102 SRAM macros (20
 of 1P 1024x64, 14 of 1P 2048x64, 64 of 1P 64x64 for the range marks, 4 of
 2P 256x32) in 26.4 mm². The worst setup slack before placement at the slow
 corner is +1.289 ns, on the APB read data path from port to port, with no
-failing endpoint.
+failing endpoint. The later RTL changes were not synthesized at full size:
+the birth search's padding and count register, and the shared modules of
+the AXI managers and of the SRAM wrappers, which replace code of the same
+cycle behaviour and pass the same tests.
 
 | unit | cells |
 |---|---|
@@ -179,8 +181,10 @@ failing endpoint.
 `make pnr` passes on `ovf_sched`: every net routed, no router DRC
 violation and positive setup and hold slack at the slow and fast corners
 (`syn/pnr_report.py` on the run of `pnr-sched`). The other four units were
-laid out from the RTL of this release and were stopped before the end of
-the flow when the release was cut. The table gives the stage each run
+stopped before the end of the flow when the release was cut. The lane and
+the partition guard were laid out from the RTL of this release, the
+matching unit and the track manager from the RTL before the birth search's
+count register and the shared SRAM tiling modules. The table gives the stage each run
 reached and its corner timing, worst slack and total negative slack in ns,
 from the routed database for `ovf_sched` and with parasitics estimated from
 placement for the others (`syn/pnr_sta.tcl` and the same commands on the
@@ -190,8 +194,8 @@ known issues give the earlier runs and what each unit needs next.
 | unit | stage reached | cells | slow setup | slow hold | fast setup | fast hold |
 |---|---|---|---|---|---|---|
 | `ovf_sched` | finished: 6,900 nets routed, 0 DRC, 45.5% utilization | 6,713 | +0.101 / 0 | +0.662 / 0 | +1.378 / 0 | +0.143 / 0 |
-| `ovf_lane` | global route, stopped in detailed route | 24,642 | +0.534 / 0 | +0.723 / 0 | +4.416 / 0 | +0.197 / 0 |
-| `ovf_part_guard` | global route, stopped in detailed route | 14,008 | +0.437 / 0 | +0.482 / 0 | +1.722 / 0 | +0.050 / 0 |
+| `ovf_lane` | global route, stopped in detailed route | 24,652 | +0.799 / 0 | +0.770 / 0 | +4.593 / 0 | +0.200 / 0 |
+| `ovf_part_guard` | global route, stopped in detailed route | 13,996 | +0.422 / 0 | +0.473 / 0 | +1.729 / 0 | +0.049 / 0 |
 | `ovf_gate_match` | clock tree, hold repair incomplete, stopped in global route | 82,753 | -1.015 / -18.4 | -0.959 / -20.8 | +3.952 / 0 | -0.783 / -91.6 |
 | `ovf_track_mgr` | placement, stopped in the hold repair of clock tree synthesis | | -0.159 after setup repair | -2.696 before hold repair | | |
 
