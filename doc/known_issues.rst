@@ -157,11 +157,9 @@ Not yet done
   256 detections keeps its mark rows in flops (8 rows of 512 bits). Larger
   builds put them in a macro, which these unit builds replace with the
   behavioural RAM model.
-* The gate-level checks (``make gl``) ran on the smallest build synthesized
-  from commit 8de415d. The only later RTL change, to the birth search, pads
-  builds whose detection count is not a multiple of 32 and leaves the logic
-  of that build's 256 detections as it was. The harness drives one client and one short scene,
-  and it runs without the cell timing (``-gno-specify``).
+* The gate-level checks (``make gl``) run on the smallest build only. The
+  harness drives one client and one short scene, and it runs without the
+  cell timing (``-gno-specify``).
 
 Verification gaps
 -----------------

@@ -206,18 +206,17 @@ latency that these runs tried (see the known issues).
 
 ### Gate level
 
-`make synth-min` maps the smallest build, from the RTL at commit 8de415d
-(with the retimes of the lane, partition guard, matching unit and track
-manager, and before the birth search fix, which leaves a build of 256
-detections unchanged), to 414,511 cells and 10 SRAM macros with a worst setup slack before
-placement of +1.797 ns. The synthesis took 38 minutes on 2 cores. On that
-netlist `make gl` passed both checks in 7 minutes 45 seconds. All 9 control
-outputs of the top (PREADY, PSLVERR, the AXI valids and readies, WLAST and
-the interrupt) were known in each of the 201 cycles after a reset from
-unknown flops, 5 of them having been unknown before it. The scene
-`gl_min_short` (three births, then a frame with three hits and a birth) ran
-1,867 cycles, matched the float64 model, and its log was identical to the
-log of the RTL in the same harness (`make gl-rtl`, Verilator). The harness
+`make synth-min` maps the smallest build, from the RTL of this release
+(commit e2fc96c), to 416,607 cells and 10 SRAM macros with a worst setup
+slack before placement of +1.797 ns. On that netlist `make gl` passed both
+checks. All 9 control outputs of the top (PREADY, PSLVERR, the AXI valids
+and readies, WLAST and the interrupt) were known in each of the 201 cycles
+after a reset from unknown flops, 5 of them having been unknown before it.
+The scene `gl_min_short` (three births, then a frame with three hits and a
+birth) ran 1,867 cycles and matched the float64 model. On the netlist of
+the earlier commit 8de415d its log was also compared with the log of the RTL
+in the same harness (`make gl-rtl`, Verilator) and was identical; that
+comparison was not repeated on this netlist. The harness
 is a small Icarus top that reads the top-level command files, because Icarus
 cannot parse the package's named assignment patterns. It uses the APB
 requester and the random draws of the AXI memory of the top-level testbench.
