@@ -128,7 +128,9 @@ module ovf_axi_resp
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_bus_client_built :
+  default disable iff (!rst_ni);
+
+  a_bus_client_built :
   assert property (bus_valid_i |-> 32'(bus_client_i) < Clients);
   a_done_onehot :
   assert property ($onehot0(burst_done_o));
