@@ -108,11 +108,8 @@ whole block is synthesized and timed before placement only.
 Each figure names the make target that measured it. Targets are the
 customer's figures or the specification's step budgets (section Frame time).
 The simulation, coverage, formal and mutant figures come from one run of
-`.ci/run` on a clean clone of commit f14d2bc, which took 24 minutes 50
-seconds on an 8-core machine, with the layout and synthesis jobs stopped
-for the length of the run. The only later change to a test is the AXI unit
-testbench, which now answers its checks from copies of the check slots
-(`make test-unit`). The frame-time scenes of `test-perf` run one client with an AXI latency
+`.ci/run` on a clean clone of commit afd9b16, which took 24 minutes 39
+seconds on an 8-core machine that ran nothing else. The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
@@ -139,7 +136,7 @@ that a ready or a response valid is withheld.
 | ASSOC per proposal, step start and end included, worst 64-proposal step / all steps | 2.52 / 2.04 cycles | 3 | `test-perf` |
 | largest UPDATE step, hit / miss | 163 / 6 cycles | 240 / 40 | `test-perf` |
 | BIRTH step / from one birth's start to the next | 46 / 50 cycles | 50 | `test-perf` |
-| RTL line and branch coverage | 98.3% and 97.1% | 90% | `coverage` |
+| RTL line and branch coverage | 98.3% and 97.0% | 90% | `coverage` |
 | cover points of the test plan | 133 points, 5 PART_FAULT bins excluded with their reason | all | `coverage` |
 | mutants, 30 live rows | 29 killed, m05 proved equivalent by eqy | no survivor | `mutants` |
 | partition guard | k-induction passes (unbounded) | | `prove-guard` |
