@@ -147,7 +147,7 @@ that a ready or a response valid is withheld.
 | association one-to-one, 2 clients of 2 slots, 4 detections | k-induction passes (unbounded) | | `prove-assoc` |
 | the same, 4 clients of 2 slots | k-induction passes (unbounded) | | `prove-assoc4` |
 
-`make steps`, run after `.ci/run` on the same clone, meets every step budget
+`make steps`, run after `.ci/run` on the same clone of afd9b16, meets every step budget
 in its four scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60
 with fewer, ASSOC 2.67 cycles a proposal over all steps, UPDATE 163 with a hit
 and 6 without, BIRTH 46 a step and 50 from one birth's start to the next.
