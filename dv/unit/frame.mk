@@ -45,10 +45,9 @@ $(FRAME_BUILD)/tb_sched/Vtb_sched: $(SCHED_RTL) dv/unit/tb_sched.sv
 $(FRAME_BUILD)/tb_det_store.log: $(FRAME_BUILD)/tb_det_store/Vtb_det_store
 	$< > $@.tmp; status=$$?; cat $@.tmp; mv $@.tmp $@; exit $$status
 
-# The frame testbench runs the real detection store beside the frame control
-$(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) rtl/ovf_gate_pkg.sv rtl/ovf_sram_pkg.sv \
-  rtl/ovf_sram_1p.sv rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv \
-  rtl/ovf_det_store.sv dv/unit/tb_frame.sv
+# The frame testbench runs the real detection store beside the frame control.
+# Make drops the second ovf_pkg.sv from the prerequisites.
+$(FRAME_BUILD)/tb_frame/Vtb_frame: $(FRAME_RTL) $(STORE_RTL) dv/unit/tb_frame.sv
 	@mkdir -p $(dir $@)
 	$(call sim_sources,$@,$^)
 	$(VERILATOR) $(FRAME_VFLAGS) --top-module tb_frame -Mdir $(dir $@) $^
