@@ -1,6 +1,6 @@
 // APB4 register pages: global configuration, partitions and one page per client.
 module ovf_apb_regs
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter  ovf_cfg_t    Cfg          = OvfDefaultCfg,
   parameter  type         apb_req_t    = ovf_apb_req_t,

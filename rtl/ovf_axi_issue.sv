@@ -1,6 +1,6 @@
 // Client arbitration, partition check slot and address register of one AXI direction.
 module ovf_axi_issue
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter int unsigned Clients    = 4,
   parameter int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1,

@@ -1,6 +1,6 @@
 // AXI4 manager shared by the clients, one AXI ID per client.
 module ovf_axi_mgr
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter ovf_cfg_t Cfg       = OvfDefaultCfg,
   parameter type      axi_req_t = ovf_axi_req_t,

@@ -1,6 +1,6 @@
 // AXI read side: splits client requests at 4 KB, checks and issues bursts, steers R beats.
 module ovf_axi_rd
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter ovf_cfg_t Cfg = OvfDefaultCfg
 ) (

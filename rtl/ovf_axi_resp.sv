@@ -1,6 +1,6 @@
 // Response register of one AXI direction, fed by the bus and by local error answers.
 module ovf_axi_resp
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter int unsigned Clients    = 4,
   parameter int unsigned IndexWidth = (Clients > 1) ? $clog2(Clients) : 1,

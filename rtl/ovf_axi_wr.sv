@@ -1,6 +1,6 @@
 // AXI write side: checks and issues bursts, orders W data, steers B responses.
 module ovf_axi_wr
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter ovf_cfg_t Cfg = OvfDefaultCfg
 ) (

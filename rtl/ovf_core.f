@@ -1,10 +1,10 @@
+-f rtl/ovf_common.f
 # Packages first
 rtl/ovf_pkg.sv
 rtl/ovf_gate_pkg.sv
 rtl/ovf_meas_pkg.sv
 rtl/ovf_meas_table_pkg.sv
 rtl/ovf_meas_ucode_pkg.sv
-rtl/ovf_sram_pkg.sv
 # Units
 rtl/ovf_apb_regs.sv
 rtl/ovf_axi_issue.sv
@@ -14,7 +14,6 @@ rtl/ovf_axi_resp.sv
 rtl/ovf_axi_wr.sv
 rtl/ovf_client_queue.sv
 rtl/ovf_det_store.sv
-rtl/ovf_fifo.sv
 rtl/ovf_fma.sv
 rtl/ovf_fma_lzc.sv
 rtl/ovf_fma_mul.sv
@@ -45,13 +44,7 @@ rtl/ovf_meas_xadd.sv
 rtl/ovf_meas_xmul.sv
 rtl/ovf_mx_engine.sv
 rtl/ovf_part_guard.sv
-rtl/ovf_prio_enc.sv
-rtl/ovf_rr_arb.sv
 rtl/ovf_sched.sv
-rtl/ovf_sram_1p.sv
-rtl/ovf_sram_2p.sv
-rtl/ovf_sram_decode.sv
-rtl/ovf_sram_tiles.sv
 rtl/ovf_track_finish.sv
 rtl/ovf_track_mgr.sv
 rtl/ovf_track_out.sv

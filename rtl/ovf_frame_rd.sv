@@ -1,6 +1,6 @@
 // Read bursts of one client's frame control and the steering of their beats.
 module ovf_frame_rd
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter int unsigned Depth = AxiMaxOutstanding
 ) (

@@ -1,6 +1,6 @@
 // Overfall-EKF radar tracker coprocessor, top level.
 module ovf_top
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter ovf_cfg_t Cfg       = OvfDefaultCfg,
   parameter type      apb_req_t = ovf_apb_req_t,

@@ -251,9 +251,17 @@ def main(argv):
 
     # Every core module with procedural code must have been simulated
     core = {"rtl/ovf_top.sv"}
-    if Path(args.core).exists():
-        core |= {line.strip() for line in Path(args.core).read_text().splitlines()
-                 if line.strip().endswith(".sv")}
+    listings = [args.core]
+    while listings:
+        listing = Path(listings.pop())
+        if not listing.exists():
+            continue
+        for line in listing.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if line.startswith("-f "):
+                listings.append(line[3:].strip())
+            elif line.endswith(".sv"):
+                core.add(line)
     core = {name for name in core
             if re.search(r"\balways(_ff|_comb|_latch)?\b", Path(name).read_text())}
 

@@ -3,7 +3,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 
 ENGINE_BUILD := $(BUILD)/engine
-ENGINE_RTL := rtl/ovf_pkg.sv rtl/ovf_fma_mul.sv rtl/ovf_fma_lzc.sv rtl/ovf_fma.sv \
+ENGINE_RTL := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_fma_mul.sv rtl/ovf_fma_lzc.sv rtl/ovf_fma.sv \
   rtl/ovf_lane.sv rtl/ovf_ucode_rom.sv rtl/ovf_useq.sv rtl/ovf_mx_engine.sv
 ENGINE_CMD := $(ENGINE_BUILD)/engine.cmd
 ENGINE_SIM := $(ENGINE_BUILD)/obj/Vtb_engine

@@ -29,10 +29,10 @@ module ovf_gl_top;
 
 `ifdef VERILATOR
   initial begin
-    if ($bits(apb_req_t) != $bits(ovf_pkg::ovf_apb_req_t) ||
-        $bits(apb_rsp_t) != $bits(ovf_pkg::ovf_apb_rsp_t) ||
-        $bits(axi_req_t) != $bits(ovf_pkg::ovf_axi_req_t) ||
-        $bits(axi_rsp_t) != $bits(ovf_pkg::ovf_axi_rsp_t) ||
+    if ($bits(apb_req_t) != $bits(ovf_bus_pkg::ovf_apb_req_t) ||
+        $bits(apb_rsp_t) != $bits(ovf_bus_pkg::ovf_apb_rsp_t) ||
+        $bits(axi_req_t) != $bits(ovf_bus_pkg::ovf_axi_req_t) ||
+        $bits(axi_rsp_t) != $bits(ovf_bus_pkg::ovf_axi_rsp_t) ||
         ClientPage != 32'(ovf_pkg::ClientPageBase) || RegStatus != ovf_pkg::RegStatus ||
         RegDescLo != ovf_pkg::RegDescLo || RegDescHi != ovf_pkg::RegDescHi ||
         RegComplBase != ovf_pkg::RegComplBase || RegComplPop != ovf_pkg::RegComplPop ||

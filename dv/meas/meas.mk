@@ -4,7 +4,7 @@ MEAS_SEED  := 102
 
 include dv/coverage/sim.mk
 
-MEAS_RTL := rtl/ovf_pkg.sv rtl/ovf_meas_pkg.sv rtl/ovf_meas_table_pkg.sv \
+MEAS_RTL := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_meas_pkg.sv rtl/ovf_meas_table_pkg.sv \
   rtl/ovf_meas_ucode_pkg.sv rtl/ovf_meas_xmul.sv rtl/ovf_meas_xadd.sv \
   rtl/ovf_meas_recip.sv rtl/ovf_meas_octant.sv rtl/ovf_meas_reduce.sv \
   rtl/ovf_meas_pack.sv rtl/ovf_meas_fadd.sv rtl/ovf_meas_residual.sv rtl/ovf_meas.sv

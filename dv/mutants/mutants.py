@@ -477,11 +477,13 @@ def run_mutant(row, reference, timeout):
     return verdict, seconds
 
 
-def core_files(root):
+def core_files(root, listing="rtl/ovf_core.f"):
     names = []
-    for text in (ROOT / "rtl/ovf_core.f").read_text().splitlines():
+    for text in (ROOT / listing).read_text().splitlines():
         text = text.split("#")[0].strip()
-        if text:
+        if text.startswith("-f "):
+            names += core_files(root, text[3:].strip())
+        elif text:
             names.append(str(root / text))
     return names
 

@@ -2,7 +2,7 @@
 // The checker looks at parts of the bus structs only.
 /* verilator lint_off UNUSEDSIGNAL */
 module ovf_tb_check
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
     parameter ovf_cfg_t Cfg       = OvfDefaultCfg,
     parameter type      apb_req_t = ovf_apb_req_t,

@@ -1,6 +1,6 @@
 // Functional cover points of the top-level testbench.
 module ovf_tb_cover
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
     parameter ovf_cfg_t Cfg = OvfDefaultCfg
 ) (

@@ -1,6 +1,6 @@
 // Command-driven top-level testbench of Overfall-EKF.
 module ovf_tb_top
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
     parameter int unsigned Clients    = OvfDefaultCfg.Clients,
     parameter int unsigned Tracks     = OvfDefaultCfg.Tracks,

@@ -25,10 +25,10 @@ include dv/coverage/sim.mk
 # and a library search of TB_RTL_DIR. TB_DUT may name a stand-in ovf_top.
 TB_RTL_DIR  ?= rtl
 TB_RTL_LIST ?= $(wildcard $(TB_RTL_DIR)/ovf_core.f)
-TB_RTL_PKGS ?= $(addprefix $(TB_RTL_DIR)/,ovf_pkg.sv ovf_meas_pkg.sv ovf_meas_table_pkg.sv \
+TB_RTL_PKGS ?= $(addprefix $(TB_RTL_DIR)/,ovf_bus_pkg.sv ovf_pkg.sv ovf_meas_pkg.sv ovf_meas_table_pkg.sv \
 	ovf_meas_ucode_pkg.sv ovf_gate_pkg.sv)
 TB_DUT      ?=
-TB_RTL      := $(if $(TB_DUT),$(TB_RTL_DIR)/ovf_pkg.sv $(TB_DUT), \
+TB_RTL      := $(if $(TB_DUT),$(TB_RTL_DIR)/ovf_bus_pkg.sv $(TB_RTL_DIR)/ovf_pkg.sv $(TB_DUT), \
 	$(if $(TB_RTL_LIST),-f $(TB_RTL_LIST),$(wildcard $(TB_RTL_PKGS))))
 TB_SRCS     := dv/tb/ovf_tb_apb.sv dv/tb/ovf_tb_axi_mem.sv dv/tb/ovf_tb_check.sv \
 	dv/tb/ovf_tb_top.sv dv/tb/ovf_tb_cover.sv dv/perf/ovf_step_probe.sv

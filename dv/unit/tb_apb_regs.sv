@@ -1,6 +1,6 @@
 // Unit testbench of the APB register pages with two clients built.
 module tb_apb_regs;
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 
   localparam ovf_cfg_t Cfg = '{
     Clients: 2,

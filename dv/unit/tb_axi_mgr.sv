@@ -1,6 +1,6 @@
 // Unit testbench of the AXI manager against a memory model with random latency.
 module tb_axi_mgr;
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 
   localparam ovf_cfg_t Cfg = '{
     Clients: 4,

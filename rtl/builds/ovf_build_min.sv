@@ -1,6 +1,6 @@
 // Smallest build of Overfall-EKF: one client, 64 tracks, 256 detections.
 module ovf_build_min
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 (
   input  logic         clk_i,
   input  logic         rst_ni,

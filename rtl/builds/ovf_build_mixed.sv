@@ -1,6 +1,6 @@
 // Mixed build of Overfall-EKF: four clients, 64 tracks, 256 detections.
 module ovf_build_mixed
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 (
   input  logic         clk_i,
   input  logic         rst_ni,

@@ -1,6 +1,6 @@
 // Test build of Overfall-EKF, not shipped: three clients, 100 tracks, 300 detections.
 module ovf_build_odd
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 (
   input  logic         clk_i,
   input  logic         rst_ni,
