@@ -14,8 +14,11 @@ import tempfile
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+BUILD_ROOT = pathlib.Path(os.environ.get("BUILD") or ROOT / "build").resolve()
+# Set for the block in main()
 TABLE = ROOT / "dv/mutants/table.tsv"
-WORK = pathlib.Path(os.environ.get("BUILD") or ROOT / "build").resolve() / "mutants"
+WORK = BUILD_ROOT / "mutants"
+PREFIX = "m"
 COLUMNS = ["id", "unit", "class", "operator", "file", "line", "test", "old", "new", "disposition"]
 MAX_WAIVED = 2
 LIVE_ROWS = 30
@@ -97,6 +100,58 @@ UNIT_TESTS = {
             "rtl/ovf_track_out.sv": "test-gatetrack",
         },
     },
+}
+
+# The range-Doppler engine keeps a table of its own. Its AXI manager, FFT and
+# CFAR have testbenches of their own, the other units run in top-level scenes.
+RDP_TOP_TEST = "test-rdp-mutant"
+RDP_UNIT_TESTS = {
+    "fft": {
+        "quota": (2, 4),
+        "files": {
+            f"rtl/rdp/ovf_rdp_fft{name}.sv": "test-rdp-fft"
+            for name in ["", "_stage", "_butterfly", "_twiddle", "_delay", "_reorder"]
+        },
+        "datapath": ["rtl/rdp/ovf_rdp_fft_butterfly.sv", "rtl/rdp/ovf_rdp_fft_twiddle.sv"],
+    },
+    "cfar": {
+        "quota": (3, 3),
+        "files": {
+            f"rtl/rdp/ovf_rdp_cfar{name}.sv": "test-rdp-cfar"
+            for name in ["", "_walk", "_ring", "_columns", "_doppler", "_test"]
+        },
+    },
+    "axi": {
+        "quota": (3, 1),
+        "files": {
+            f"rtl/rdp/ovf_rdp_axi{name}.sv": "test-rdp-axi"
+            for name in ["", "_rd", "_wr", "_split"]
+        },
+    },
+    "seq": {
+        "quota": (3, 2),
+        "files": {
+            f"rtl/rdp/ovf_rdp_{name}.sv": RDP_TOP_TEST for name in ["seq", "check", "addr"]
+        },
+    },
+    "host": {
+        "quota": (2, 0),
+        "files": {f"rtl/rdp/ovf_rdp_{name}.sv": RDP_TOP_TEST for name in ["regs", "queue"]},
+    },
+    "feed": {
+        "quota": (2, 5),
+        "files": {
+            f"rtl/rdp/ovf_rdp_{name}.sv": RDP_TOP_TEST
+            for name in ["tile", "window", "integ", "records"]
+        },
+    },
+}
+
+BLOCKS = {
+    "tracker": {"table": "dv/mutants/table.tsv", "prefix": "m", "work": "mutants",
+                "units": UNIT_TESTS},
+    "rdp": {"table": "dv/rdp/mutants/table.tsv", "prefix": "r", "work": "mutants-rdp",
+            "units": RDP_UNIT_TESTS},
 }
 
 # LINE CLASSES
@@ -350,7 +405,7 @@ def draw(unit, files=None):
             if (name, text) not in taken:
                 candidates[f"{name}:{number}"] = (text, klass)
     new_rows = []
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"][len(PREFIX):]) for row in rows] + [0]) + 1
     with tempfile.TemporaryDirectory() as scratch:
         for key in shuffle(sorted(candidates), f"lines:{unit}:{len(rows)}", scratch):
             text, klass = candidates[key]
@@ -364,7 +419,7 @@ def draw(unit, files=None):
             choice = shuffle(sorted(choices), f"operator:{key}:{text}", scratch)[0]
             operator, new = choices[choice]
             new_rows.append({
-                "id": f"m{next_id:02d}", "unit": unit, "class": klass, "operator": operator,
+                "id": f"{PREFIX}{next_id:02d}", "unit": unit, "class": klass, "operator": operator,
                 "file": name, "line": number, "test": config["files"][name], "old": text,
                 "new": f"{new} {comment}".rstrip(), "disposition": "",
             })
@@ -582,14 +637,22 @@ def summary(units):
 
 
 def main():
+    global TABLE, WORK, PREFIX, UNIT_TESTS
     parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants.")
     parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove", "stale"])
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="tracker")
     parser.add_argument("--id", help="row to prove equivalent")
-    parser.add_argument("--unit", action="append", choices=sorted(UNIT_TESTS))
+    parser.add_argument("--unit", action="append",
+                        choices=sorted({unit for block in BLOCKS.values() for unit in block["units"]}))
     parser.add_argument("--file", action="append", help="draw only from these files")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock seconds per run")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    TABLE, PREFIX, UNIT_TESTS = ROOT / block["table"], block["prefix"], block["units"]
+    WORK = BUILD_ROOT / block["work"]
+    if args.unit and set(args.unit) - set(UNIT_TESTS):
+        sys.exit(f"units {sorted(set(args.unit) - set(UNIT_TESTS))} are not of block {args.block}")
     drawn = sorted({row["unit"] for row in live_rows()})
     units = args.unit or drawn
     if args.action == "draw":
