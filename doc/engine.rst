@@ -302,14 +302,26 @@ later, and its eight passes enter the candidate list one a cycle.
 
 The scan finds its first detection in two levels. Every 32nd stored range is
 kept in a fence table in flops, and every second range of each block of 32
-(the last of each pair) is kept as a range mark in a small RAM per buffer,
-one row of 16 marks per block. As the window row arrives, its lower edge is
-compared with all fences, and the marks of the block that opens at the last
-fence below the edge are read. The read data is registered, and in the
+(the last of each pair) is kept as a range mark, one row of 16 marks per
+block. As the window row arrives, its lower edge is compared with all
+fences, and the marks of the block that opens at the last fence below the
+edge are read. The read data is registered, and in the
 scan's first cycle the marks are compared with the edge. The first read goes
 to the first pair whose mark is not below the edge, so at most one detection
 below the window is read. Marks at or past the stored count are ignored,
 because the rows are not cleared between lists.
+
+The two buffers of a client keep their marks in one RAM, with the buffer as
+the top row bit. In the full build that is 64 rows of 512 bits, or 8 macros
+of 64x64 for each client. The mark read of GATE always takes the port in its
+cycle, and a mark write of the loading list waits in a register for the next
+cycle without a read. The marks and the cycle of their read are the same as
+with a RAM per buffer, so scan starts, step times and association results do
+not change. A load counts as done only once its last mark is written. Mark
+reads come once per GATE step and mark writes at most one in 4 cycles, so
+the register never holds two writes (``a_held_mark_written``). A build of
+256 detections, whose 8 rows of a buffer stay in flops, keeps a RAM per
+buffer behind the same register.
 
 The largest GATE steps of 32 candidates measured with ``+STEPLOG`` are:
 

@@ -82,12 +82,15 @@ ns at the slow and fast corners.
 Weaknesses
 ----------
 
-* The range marks that keep GATE within its budget behind a fence take 64
-  SRAM macros of 64x64 bits in the full build (8 for each detection buffer),
-  about 3.2 mm², and half of each macro's rows are unused because a buffer
-  has only 32 blocks. A mark for every fourth range instead of every second
-  would halve that, but one window position then took 91 cycles against the
-  budget of 90, so the step start would have to lose one more cycle.
+* The range marks that keep GATE within its budget behind a fence take 32
+  SRAM macros of 64x64 bits in the full build (8 for each client, both
+  detection buffers in one set), about 1.6 mm². A mark for every fourth
+  range instead of every second would halve that again, but one window
+  position then took 91 cycles against the budget of 90, so the step start
+  would have to lose one more cycle. Marks cut to the upper 16 bits of the
+  range would also halve it without moving a scan's start past a candidate,
+  but a scan could then start up to a block early and read up to 30 more
+  detections, one cycle each.
 * An ASSOC step keeps within 3 cycles a proposal because most proposals find
   their next list word fetched ahead. A displacement, or a list word that was
   not fetched ahead, still costs 4 cycles, so a step made mostly of
@@ -154,9 +157,9 @@ Not yet done
   tests load a list of the full detection count, so the last block of 32 is
   partial except at 256, and the gate test places windows in that block and
   then births every unmatched detection up to the last one. Only a build of
-  256 detections keeps its mark rows in flops (8 rows of 512 bits). Larger
-  builds put them in a macro, which these unit builds replace with the
-  behavioural RAM model.
+  256 detections keeps its mark rows in flops (8 rows of 512 bits for each
+  buffer). Larger builds put the rows of both buffers in one RAM of macros,
+  which these unit builds replace with the behavioural RAM model.
 * The gate-level checks (``make gl``) run on the smallest build only. The
   harness drives one client and one short scene, and it runs without the
   cell timing (``-gno-specify``).

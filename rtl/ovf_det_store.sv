@@ -188,64 +188,121 @@ module ovf_det_store
   assign rejected_o  = rejected_q[load_buffer_q];
   assign stored_o    = stored_q[run_buffer_i];
   assign fences_o    = fences_q[run_buffer_i];
-  assign load_done_o = !load_beat_valid_i && !write_q;
 
   // RANGE MARKS
-  // Row k holds the range of the last detection of every group of MarkStride
-  // in the block that starts at fence k. Rows are not cleared, so the reader
-  // ignores marks at or past the stored count.
-  logic [MarkRowWidth-1:0] mark_rdata [DetBuffers];
+  // Row k of a buffer holds the range of the last detection of every group of
+  // MarkStride in the block that starts at fence k. Rows are not cleared, so
+  // the reader ignores marks at or past the stored count.
+  //
+  // Where a buffer's rows would need macros, both buffers share one RAM and
+  // the buffer picks the top row bit. A GATE mark read always takes the port
+  // and the load's mark write waits in a register for a free cycle, so the
+  // marks and the cycle they are read in are those of a RAM per buffer and no
+  // scan starts elsewhere. Reads come once per GATE step and writes at most
+  // one in 4 cycles, so the register never holds two writes. Builds whose
+  // rows stay in flops keep a RAM per buffer behind the same register.
+  localparam bit          MarkShared   = Fences * MarkRowWidth > ovf_sram_pkg::FlopBits;
+  localparam int unsigned MarkRams     = MarkShared ? 1 : DetBuffers;
+  localparam int unsigned MarkDepth    = MarkShared ? DetBuffers << MarkRowBits : Fences;
+  localparam int unsigned MarkAddrBits = $clog2(MarkDepth);
+  localparam int unsigned MarkSlotBits = $clog2(MarksPerFence);
+
+  logic [MarkRowWidth-1:0] mark_rdata [MarkRams];
+  logic                    mark_write_new;
   logic                    mark_write;
   logic [MarkRowWidth-1:0] mark_wmask;
+  logic [MarkAddrBits-1:0] mark_read_addr;
+  logic [MarkAddrBits-1:0] mark_write_addr;
+  logic [MarkRowWidth-1:0] mark_row;
   logic                    mark_read_q;
-  ovf_buffer_t             mark_buffer_q;
   f32_t                    marks_q [MarksPerFence];
 
-  assign mark_write = write_q && write_addr_q[MarkBits-1:0] == '1;
+  // Held write
+  logic                    held_q;
+  ovf_buffer_t             held_buffer_q;
+  logic [ MarkRowBits-1:0] held_row_q;
+  logic [MarkSlotBits-1:0] held_slot_q;
+  f32_t                    held_range_q;
 
-  always_comb begin
-    for (int m = 0; m < MarksPerFence; m++) begin
-      mark_wmask[m*$bits(f32_t)+:$bits(f32_t)] =
-          {$bits(f32_t){32'(write_addr_q[FenceBits-1:MarkBits]) == m}};
+  assign mark_write_new = write_q && write_addr_q[MarkBits-1:0] == '1;
+  assign mark_write     = held_q && !mark_rd_en_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= 1'b0;
+      held_buffer_q <= '0;
+      held_row_q    <= '0;
+      held_slot_q   <= '0;
+      held_range_q  <= '0;
+    end else if (mark_write_new) begin
+      held_q        <= 1'b1;
+      held_buffer_q <= write_buffer_q;
+      held_row_q    <= MarkRowBits'(write_addr_q >> FenceBits);
+      held_slot_q   <= write_addr_q[FenceBits-1:MarkBits];
+      held_range_q  <= write_data_q.range;
+    end else if (mark_write) begin
+      held_q <= 1'b0;
     end
   end
 
-  for (genvar b = 0; b < DetBuffers; b++) begin : g_marks
-    logic                   write;
-    logic                   read;
-    logic [MarkRowBits-1:0] row;
+  assign load_done_o = !load_beat_valid_i && !write_q && !held_q;
 
-    assign write = mark_write && write_buffer_q == ovf_buffer_t'(b);
-    assign read  = mark_rd_en_i && run_buffer_i == ovf_buffer_t'(b);
-    assign row   = write ? MarkRowBits'(write_addr_q >> FenceBits) : MarkRowBits'(mark_block_i);
+  always_comb begin
+    for (int m = 0; m < MarksPerFence; m++) begin
+      mark_wmask[m*$bits(f32_t)+:$bits(f32_t)] = {$bits(f32_t){32'(held_slot_q) == m}};
+    end
+  end
+
+  if (MarkShared) begin : g_mark_shared
+    assign mark_read_addr  = {run_buffer_i, MarkRowBits'(mark_block_i)};
+    assign mark_write_addr = {held_buffer_q, held_row_q};
+    assign mark_row        = mark_rdata[0];
+  end else begin : g_mark_split
+    ovf_buffer_t buffer_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        buffer_q <= '0;
+      end else if (mark_rd_en_i) begin
+        buffer_q <= run_buffer_i;
+      end
+    end
+
+    assign mark_read_addr  = MarkAddrBits'(mark_block_i);
+    assign mark_write_addr = MarkAddrBits'(held_row_q);
+    assign mark_row        = mark_rdata[buffer_q];
+  end
+
+  for (genvar r = 0; r < MarkRams; r++) begin : g_marks
+    logic write;
+    logic read;
+
+    assign write = mark_write && (MarkShared || held_buffer_q == ovf_buffer_t'(r));
+    assign read  = mark_rd_en_i && (MarkShared || run_buffer_i == ovf_buffer_t'(r));
 
     ovf_sram_1p #(
-      .Depth (Fences),
+      .Depth (MarkDepth),
       .Width (MarkRowWidth)
     ) u_marks (
       .clk_i   (clk_i),
       .req_i   (write || read),
       .we_i    (write),
-      .addr_i  (row),
-      .wdata_i ({MarksPerFence{write_data_q.range}}),
+      .addr_i  (read ? mark_read_addr : mark_write_addr),
+      .wdata_i ({MarksPerFence{held_range_q}}),
       .wmask_i (mark_wmask),
-      .rdata_o (mark_rdata[b])
+      .rdata_o (mark_rdata[r])
     );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_read_q   <= 1'b0;
-      mark_buffer_q <= '0;
-      marks_q       <= '{default: F32PosInf};
+      mark_read_q <= 1'b0;
+      marks_q     <= '{default: F32PosInf};
     end else begin
       mark_read_q <= mark_rd_en_i;
-      if (mark_rd_en_i) begin
-        mark_buffer_q <= run_buffer_i;
-      end
       if (mark_read_q) begin
         for (int m = 0; m < MarksPerFence; m++) begin
-          marks_q[m] <= mark_rdata[mark_buffer_q][m*$bits(f32_t)+:$bits(f32_t)];
+          marks_q[m] <= mark_row[m*$bits(f32_t)+:$bits(f32_t)];
         end
       end
     end
@@ -331,6 +388,9 @@ module ovf_det_store
   a_no_write_under_reader: assert property (write_q |-> !(rd_en_i && run_buffer_i == write_buffer_q));
   a_no_mark_write_under_reader: assert property (
     write_q |-> !(mark_rd_en_i && run_buffer_i == write_buffer_q));
+  a_held_mark_written: assert property (mark_write_new |-> !(held_q && mark_rd_en_i));
+  a_no_held_mark_under_reader: assert property (
+    held_q |-> !(mark_rd_en_i && run_buffer_i == held_buffer_q));
   a_mark_block_in_range: assert property (mark_rd_en_i |-> 32'(mark_block_i) < Fences);
   a_beat_in_load_buffer: assert property (load_beat_valid_i |-> load_beat_buffer_i == load_buffer_q);
   a_error_in_load_buffer: assert property (load_error_i |-> load_beat_buffer_i == load_buffer_q);

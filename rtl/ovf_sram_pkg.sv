@@ -1,8 +1,9 @@
 // Tiling of RAMs onto SRAM macros.
 package ovf_sram_pkg;
 
-  // Arrays above this size go to macros, smaller ones stay in flops. Only
-  // synthesis reads it, as simulation keeps every array in flops.
+  // Arrays above this size go to macros, smaller ones stay in flops. The RAM
+  // wrappers read it in synthesis only, as simulation keeps every array in
+  // flops. The detection store sizes its mark RAMs by it in every build.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned FlopBits = 4096;
   /* verilator lint_on UNUSEDPARAM */

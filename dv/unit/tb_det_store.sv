@@ -220,13 +220,18 @@ module tb_det_store #(
 
   // Running frame reads one buffer back to back while the other one loads.
   // Every read must return the entry loaded before, and the count and
-  // fences seen by the gate unit must not move.
+  // fences seen by the gate unit must not move. Mark reads come in about one
+  // cycle in four and never in two cycles running, as GATE reads marks once
+  // a step.
   bit reader_on;
   int reader_reads;
+  int reader_mark_reads;
 
   task automatic read_beside_load(input ovf_buffer_t buffer);
     int          addr_pipe [ReadCycles + 1];
     bit          valid_pipe [ReadCycles + 1];
+    int          block_pipe [ReadCycles + 1];
+    bit          mark_pipe [ReadCycles + 1];
     logic [31:0] fence0;
     int          count;
     run_buffer <= buffer;
@@ -234,17 +239,28 @@ module tb_det_store #(
     count  = expect_entry[buffer].size();
     fence0 = fences[0];
     foreach (valid_pipe[i]) valid_pipe[i] = 0;
+    foreach (mark_pipe[i]) mark_pipe[i] = 0;
     while (reader_on) begin
       int addr;
+      int block;
+      bit mark_read;
       addr = (count > 0) ? int'($urandom_range(count - 1)) : 0;
-      rd_en   <= count > 0;
-      rd_addr <= DetWidth'(addr);
+      block = (count > 0) ? int'($urandom_range((count - 1) / FenceStride)) : 0;
+      mark_read = count > 0 && !mark_pipe[0] && $urandom_range(2) == 0;
+      rd_en      <= count > 0;
+      rd_addr    <= DetWidth'(addr);
+      mark_rd_en <= mark_read;
+      mark_block <= FenceIndexWidth'(block);
       for (int i = ReadCycles; i > 0; i--) begin
         addr_pipe[i]  = addr_pipe[i-1];
         valid_pipe[i] = valid_pipe[i-1];
+        block_pipe[i] = block_pipe[i-1];
+        mark_pipe[i]  = mark_pipe[i-1];
       end
       addr_pipe[0]  = addr;
       valid_pipe[0] = count > 0;
+      block_pipe[0] = block;
+      mark_pipe[0]  = mark_read;
       @(posedge clk);
       if (valid_pipe[ReadCycles]) begin
         reader_reads++;
@@ -252,10 +268,23 @@ module tb_det_store #(
               $sformatf("buffer %0d entry %0d changed during the other load", buffer,
                         addr_pipe[ReadCycles]));
       end
+      if (mark_pipe[ReadCycles]) begin
+        reader_mark_reads++;
+        for (int m = 0; m < MarksPerFence; m++) begin
+          int position;
+          position = block_pipe[ReadCycles] * FenceStride + m * MarkStride + MarkStride - 1;
+          if (position < count) begin
+            check(marks[m] == expect_entry[buffer][position].range,
+                  $sformatf("buffer %0d mark %0d of block %0d changed during the other load",
+                            buffer, m, block_pipe[ReadCycles]));
+          end
+        end
+      end
       check(stored == DetCountWidth'(count) && fences[0] == fence0,
             $sformatf("buffer %0d count or fence moved during the other load", buffer));
     end
-    rd_en <= 1'b0;
+    rd_en      <= 1'b0;
+    mark_rd_en <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -284,6 +313,7 @@ module tb_det_store #(
     rd_addr     = '0;
     reader_on   = 0;
     reader_reads = 0;
+    reader_mark_reads = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -369,7 +399,10 @@ module tb_det_store #(
       check_buffer(running);
     end
     check(reader_reads > 200, $sformatf("only %0d reads beside the loads", reader_reads));
-    $display("two buffers: %0d reads of the running buffer beside the other load", reader_reads);
+    check(reader_mark_reads > 50,
+          $sformatf("only %0d mark reads beside the loads", reader_mark_reads));
+    $display("two buffers: %0d reads and %0d mark reads of the running buffer beside the other load",
+             reader_reads, reader_mark_reads);
 
     // READ ERROR MARKS ONE LIST REJECTED
     // The error in the list of buffer 1 leaves buffer 0 as it was.

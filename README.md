@@ -159,7 +159,11 @@ corner is +1.289 ns, on the APB read data path from port to port, with no
 failing endpoint. The later RTL changes were not synthesized at full size:
 the birth search's padding and count register, and the shared modules of
 the AXI managers and of the SRAM wrappers, which replace code of the same
-cycle behaviour and pass the same tests.
+cycle behaviour and pass the same tests. Nor was the one mark RAM for both
+buffers of a client, which takes the range marks from 64 to 32 macros of
+1P 64x64 (70 macros in all, counted by Yosys on the full build read with
+`SYNTHESIS` defined). Its mark writes wait a cycle behind a GATE mark read,
+and the GATE steps are unchanged.
 
 | unit | cells |
 |---|---|
