@@ -10,29 +10,40 @@ set_clock_uncertainty 0.25 [get_clocks clk]
 # both the driving and the receiving unit is not covered by a unit run and is
 # timed only by make synth on the full build.
 #
-# Port delays are counted from the ideal edge of clk. The flops of the
-# neighbouring units hang on the same clock tree as the unit's own flops, so
-# the launch of an input really comes as late as the capture, and the
-# minimum input delay below makes the hold check of every input harder than
-# in the block. A virtual port clock with the tree latency would model that,
-# but the flow marks every clock propagated after clock tree synthesis and
-# writes the constraints without the latency of a virtual clock, so every
-# later stage would time the ports from the ideal edge anyway.
+# Port delays are counted from the clock pin of one flop of the unit, so
+# that an input is launched and an output captured on the unit's own clock
+# tree, as by the neighbouring units of the block. A minimum delay with the
+# measured tree latency added would hold one number for both corners, and a
+# virtual port clock loses its latency once the flow propagates the clocks
+# after clock tree synthesis. The reference pin is written back with every
+# stage's constraints and follows the tree at each corner. OpenSTA keeps one
+# reference pin per port delay, so the maximum delays count from it as well.
+set reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match sg13g2_df* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
+if {$reference eq ""} {
+  error "unit.sdc: no flop clock pin to count the port delays from"
+}
+
 set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay  -max [expr 0.40 * $clk_period] -clock clk $inputs
-set_output_delay -max [expr 0.40 * $clk_period] -clock clk [all_outputs]
+set_input_delay  -max [expr 0.40 * $clk_period] -clock clk -reference_pin $reference $inputs
+set_output_delay -max [expr 0.40 * $clk_period] -clock clk -reference_pin $reference [all_outputs]
 
 # The fastest driver of a unit input is a flop of a neighbouring unit with no
 # logic behind it (clock to Q at the fast corner, about 0.1 ns). The fastest
 # receiver of an output is a flop of a neighbouring unit that needs its hold
 # time after the clock.
-set_input_delay  -min 0.1 -clock clk $inputs
-set_output_delay -min 0.0 -clock clk [all_outputs]
+set_input_delay  -min 0.1 -clock clk -reference_pin $reference $inputs
+set_output_delay -min 0.0 -clock clk -reference_pin $reference [all_outputs]
 
 # Reset is released synchronously by the SoC's reset controller and reaches
 # every unit straight from the block's port.
-set_input_delay  -max [expr 0.40 * $clk_period] -clock clk [get_ports rst_ni]
-set_input_delay  -min 0.1 -clock clk [get_ports rst_ni]
+set_input_delay  -max [expr 0.40 * $clk_period] -clock clk -reference_pin $reference [get_ports rst_ni]
+set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni]
 
 # PORT DRIVERS IN THE BLOCK
 # No unit input comes straight from SRAM read data. Each unit that holds a
