@@ -46,18 +46,16 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.6
 export PDN_TCL           = $(OVF_ROOT)/syn/pdn.tcl
 
+# Unit pins on two layers per edge
+# The guard, the matching unit and the track manager have about 1,740, 1,550
+# and 5,860 pins. On one layer per edge they crowd the edge tracks of a core
+# sized for their cells, and detailed route then fights for pin access along
+# the boundary.
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+
 # Units built around SRAM macros. The utilization counts the macros, which
 # leave little logic around them, so the core is sized tighter.
 ifneq ($(filter ovf_track_mgr ovf_gate_match,$(OVF_TOP)),)
 export CORE_UTILIZATION  = 55
-endif
-
-# The guard registers several hundred input bits straight from its ports (the
-# staged partitions and its copies of the AXI check slots). Repairing each of
-# them to a 0.2 ns hold margin against the SDC's smallest tree latency needs
-# more delay cells than the flow's limit of 20% of the instances, so the
-# repair aims at 0.05 ns here. The layout check itself is unchanged: no
-# negative hold slack at either corner.
-ifeq ($(OVF_TOP),ovf_part_guard)
-export HOLD_SLACK_MARGIN = 0.05
 endif
