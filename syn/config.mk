@@ -56,6 +56,18 @@ export IO_PLACER_V = Metal2 Metal4
 
 # Units built around SRAM macros. The utilization counts the macros, which
 # leave little logic around them, so the core is sized tighter.
-ifneq ($(filter ovf_track_mgr ovf_gate_match,$(OVF_TOP)),)
+ifeq ($(OVF_TOP),ovf_gate_match)
 export CORE_UTILIZATION  = 55
+endif
+
+# The track manager's macros are placed by syn/track_mgr_macros.tcl in a
+# core sized around them: two rows of four track macros between two bands of
+# logic 340 um high, side bands of 150 um, and the output buffer macros on
+# the top and bottom edges, where no pins go.
+ifeq ($(OVF_TOP),ovf_track_mgr)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 3615 1990
+export CORE_AREA           = 17.5 17.5 3597.5 1972.5
+export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/track_mgr_macros.tcl
+export PLACE_PINS_ARGS     = -exclude bottom:1070-2545 -exclude top:1070-2545
 endif
