@@ -159,27 +159,37 @@ module ovf_gate_match
   end
 
   // LOWEST FREE SLOT OF EACH CLIENT
-  // Each client's search runs on the next state of the free bits and is
-  // registered, so a step start and every list request only pick a result
-  // from flops. The partition mask comes from a compare of the upper slot
-  // bits per group of 32 and a short shift inside the group.
-  localparam int unsigned GroupBits = 5;
-  localparam int unsigned Groups    = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
+  // Each client's search runs on the next state of the free bits. Its
+  // lowest slot in every group of 32 is registered, and the lowest group is
+  // picked from those flops in the cycle that reads the result, so a step
+  // start and every list request see the same cycle's updates as a search
+  // registered whole. The unit inputs that update the free bits only reach
+  // a 32-bit search. The partition mask comes from a compare of the upper
+  // slot bits per group and a short shift inside the group.
+  localparam int unsigned GroupBits      = 5;
+  localparam int unsigned Groups         = (Tracks + (1 << GroupBits) - 1) >> GroupBits;
+  localparam int unsigned GroupWidth     = (Groups > 1) ? (1 << GroupBits) : Tracks;
+  localparam int unsigned GroupIndexBits = (GroupWidth > 1) ? $clog2(GroupWidth) : 1;
+  localparam int unsigned SearchWidth    = Groups * GroupWidth;
 
-  logic [Tracks-1:0]    free_next;
-  logic [Tracks-1:0]    free_search;
-  logic [Tracks-1:0]    part_lower   [Clients];
-  logic [Tracks-1:0]    part_upper   [Clients];
-  logic [Clients-1:0]   part_found;
-  logic [SlotBits-1:0]  part_index   [Clients];
-  logic [Clients-1:0]   free_ok_q;
-  logic [SlotBits-1:0]  free_index_q [Clients];
+  logic [Tracks-1:0]         free_next;
+  logic [Tracks-1:0]         free_search;
+  logic [Tracks-1:0]         part_lower    [Clients];
+  logic [Tracks-1:0]         part_upper    [Clients];
+  logic [Groups-1:0]         group_found_q [Clients];
+  logic [GroupIndexBits-1:0] group_index_q [Clients][Groups];
+  logic [Clients-1:0]        free_ok;
+  logic [SlotBits-1:0]       free_index    [Clients];
 
   for (genvar c = 0; c < Clients; c++) begin : g_part
     logic [(1 << GroupBits)-1:0]    low_mask;
     logic [(1 << GroupBits)-1:0]    high_mask;
     logic [SlotWidth-GroupBits-1:0] first_group;
     logic [SlotWidth-GroupBits-1:0] last_group;
+    logic [Tracks-1:0]              search_free;
+    logic [SearchWidth-1:0]         search_bits;
+    logic [Groups-1:0]              group_found;
+    logic [GroupIndexBits-1:0]      group_index [Groups];
 
     assign first_group = part_first_q[c][SlotWidth-1:GroupBits];
     assign last_group  = part_last_q[c][SlotWidth-1:GroupBits];
@@ -203,23 +213,50 @@ module ovf_gate_match
       end
     end
 
-    ovf_prio_enc #(
-      .Width (Tracks)
-    ) u_free_enc (
-      .bits_i  (free_search & slot_valid_i),
-      .mask_i  (part_lower[c] & part_upper[c]),
-      .valid_o (part_found[c]),
-      .index_o (part_index[c])
-    );
-  end
+    // Group search
+    assign search_free = free_search & slot_valid_i & part_lower[c] & part_upper[c];
+    assign search_bits = SearchWidth'(search_free);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_ok_q    <= '0;
-      free_index_q <= '{default: '0};
-    end else begin
-      free_ok_q    <= part_found;
-      free_index_q <= part_index;
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      ovf_prio_enc #(
+        .Width      (GroupWidth),
+        .IndexWidth (GroupIndexBits)
+      ) u_group_enc (
+        .bits_i  (search_bits[g*GroupWidth+:GroupWidth]),
+        .mask_i  ('1),
+        .valid_o (group_found[g]),
+        .index_o (group_index[g])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_found_q[c] <= '0;
+        group_index_q[c] <= '{default: '0};
+      end else begin
+        group_found_q[c] <= group_found;
+        group_index_q[c] <= group_index;
+      end
+    end
+
+    // Group pick
+    if (Groups > 1) begin : g_pick
+      logic [SlotBits-GroupBits-1:0] pick;
+
+      ovf_prio_enc #(
+        .Width      (Groups),
+        .IndexWidth (SlotBits - GroupBits)
+      ) u_group_pick (
+        .bits_i  (group_found_q[c]),
+        .mask_i  ('1),
+        .valid_o (free_ok[c]),
+        .index_o (pick)
+      );
+
+      assign free_index[c] = {pick, group_index_q[c][pick]};
+    end else begin : g_one_group
+      assign free_ok[c]    = group_found_q[c][0];
+      assign free_index[c] = SlotBits'(group_index_q[c][0]);
     end
   end
 
@@ -232,10 +269,10 @@ module ovf_gate_match
   logic [SlotBits-1:0]   step_index;
 
   assign start_client  = client_i[ClientBits-1:0];
-  assign start_free_ok = free_ok_q[start_client];
-  assign start_index   = free_index_q[start_client];
-  assign step_free_ok  = free_ok_q[client_q];
-  assign step_index    = free_index_q[client_q];
+  assign start_free_ok = free_ok[start_client];
+  assign start_index   = free_index[start_client];
+  assign step_free_ok  = free_ok[client_q];
+  assign step_index    = free_index[client_q];
 
   // START
   logic start_resume;
@@ -365,10 +402,10 @@ module ovf_gate_match
   assign next_word_soon  = go_same && !same_word && next_word_q == PrefetchIssued;
 
   // First read of a step for each client: its resume point or its lowest
-  // free slot, from flops only
+  // free slot, from flops and the group pick
   for (genvar c = 0; c < Clients; c++) begin : g_first_read
-    assign first_req_o[c]  = resume_valid_q[c] || free_ok_q[c];
-    assign first_slot_o[c] = resume_valid_q[c] ? resume_slot_q[c] : SlotWidth'(free_index_q[c]);
+    assign first_req_o[c]  = resume_valid_q[c] || free_ok[c];
+    assign first_slot_o[c] = resume_valid_q[c] ? resume_slot_q[c] : SlotWidth'(free_index[c]);
     assign first_word_o[c] = resume_valid_q[c] ? ListWordWidth'(resume_pos_q[c] >> WordPosWidth)
                                                : '0;
   end
@@ -898,8 +935,8 @@ module ovf_gate_match
     a_search_current: assert property ($stable(first) && $stable(last)
                                        && !(start_taken_q && 32'(slot_q) >= 32'(first)
                                             && 32'(slot_q) <= 32'(last))
-                                       |-> free_ok_q[c] == found
-                                       && (!found || free_index_q[c] == lowest));
+                                       |-> free_ok[c] == found
+                                       && (!found || free_index[c] == lowest));
   end
 
   for (genvar c = 0; c < Clients; c++) begin : g_resume_check

@@ -74,8 +74,10 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #   gate_match  Mostly flops of ovf_gate and the list word from the flop
 #               behind the list SRAM. Start, client and slot reset are
 #               decoded from ovf_gate state and engine step signals. The
-#               list reads and the first read of a step leave from flops and
-#               reach the list SRAM pins through a multiplexer in ovf_gate.
+#               list reads leave from flops, the first read of a step from
+#               the pick of the lowest registered group of the free-slot
+#               search, and both reach the list SRAM pins through a
+#               multiplexer in ovf_gate.
 # A few ports still pass through a unit without a flop: the scheduler's
 # eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
 # the guard (one gate), and the engine and gate request to ready paths of the

@@ -347,16 +347,16 @@ module ovf_gate_match_fv
       if (settled_q) begin
         harness_agrees &= u_match.part_first_q[c] == first[c] && u_match.part_last_q[c] == last[c];
       end else begin
-        harness_agrees &= !busy_q && u_match.free_q == '0 && u_match.free_ok_q == '0;
+        harness_agrees &= !busy_q && u_match.free_q == '0 && u_match.free_ok == '0;
       end
       if (u_match.start_taken_q && client == ClientBits'(c)) begin
         search_current &= state == StateListWait;
       end else if (u_match.free_q[2*c]) begin
-        search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == SlotBits'(2 * c);
+        search_current &= u_match.free_ok[c] && u_match.free_index[c] == SlotBits'(2 * c);
       end else if (u_match.free_q[2*c+1]) begin
-        search_current &= u_match.free_ok_q[c] && u_match.free_index_q[c] == SlotBits'(2 * c + 1);
+        search_current &= u_match.free_ok[c] && u_match.free_index[c] == SlotBits'(2 * c + 1);
       end else begin
-        search_current &= !u_match.free_ok_q[c];
+        search_current &= !u_match.free_ok[c];
       end
     end
 
