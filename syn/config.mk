@@ -19,6 +19,12 @@ export SYNTH_HIERARCHICAL = 1
 export VERILOG_FILES      = $(call ovf_files,$(OVF_LIST))
 export SDC_FILE           = $(OVF_ROOT)/syn/ovf.sdc
 
+# A unit run at fewer tracks overrides the track count of the default
+# configuration and keeps every other field
+ifneq ($(OVF_TRACKS),)
+export VERILOG_TOP_PARAMS = Cfg '{Clients:4,Tracks:$(OVF_TRACKS),Detections:1024,Lanes:8,DescQueueDepth:4,ComplQueueDepth:4,AxiAddrWidth:40,AxiIdWidth:4}
+endif
+
 # Every macro the RAM wrappers can pick
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = $(foreach size,64x64 256x64 512x64 1024x64 2048x64 256x32 512x32 1024x32,RM_IHPSG13_1P_$(size)_c2_bm_bist) \

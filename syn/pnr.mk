@@ -3,10 +3,14 @@ PNR_WORK  ?= $(BUILD)/pnr
 PNR_UNITS ?= lane part_guard sched track_mgr gate_match
 PNR_ABS   := $(abspath $(PNR_WORK))
 
+# A unit past 40,000 cells can be laid out at fewer tracks, for example
+# PNR_TRACKS_gate_match=256. Empty lays it out at full size.
+PNR_TRACKS_gate_match ?=
+
 # The flow runs its steps one after another, so it gets no job server
 pnr_flow = env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_ABS)/$(1) OVF_SRC=$(PNR_ABS)/source OVF_TOP=ovf_$(1) OVF_LIST=rtl/ovf_full.f \
-  SDC_FILE=$(abspath syn/unit.sdc) NUM_CORES=$(PNR_CORES)
+  OVF_TRACKS=$(PNR_TRACKS_$(1)) SDC_FILE=$(abspath syn/unit.sdc) NUM_CORES=$(PNR_CORES)
 PNR_CORES ?= 2
 
 .PHONY: pnr pnr-source $(addprefix pnr-,$(PNR_UNITS))
