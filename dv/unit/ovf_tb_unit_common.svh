@@ -24,8 +24,13 @@ function automatic void fail(string msg);
   if (ErrorLines == 0 || errors <= ErrorLines) $display("[%0t] ERROR: %s", $time, msg);
 endfunction
 
+// A failed test stops with $fatal too, so that no runner has to rely on
+// the pass line alone.
 task automatic finish_test(string passed = "TEST PASSED");
-  if (errors == 0) $display("%s", passed);
-  else $display("TEST FAILED: %0d errors", errors);
+  if (errors != 0) begin
+    $display("TEST FAILED: %0d errors", errors);
+    $fatal(1);
+  end
+  $display("%s", passed);
   $finish;
 endtask

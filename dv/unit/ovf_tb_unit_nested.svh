@@ -11,7 +11,7 @@ always @(posedge clk) begin
   cycle <= cycle + 1;
   if (cycle > MaxCycles && !done) begin
     $display("TEST FAILED %s watchdog at cycle %0d", TestName, cycle);
-    $finish;
+    $fatal(1);
   end
 end
 
@@ -22,7 +22,8 @@ task automatic check(input bit condition, input string what);
   end
 endtask
 
-// Inside tb_gatetrack the top module finishes once every testbench is done
+// Inside tb_gatetrack the top module finishes once every testbench is
+// done, and fails if any of them counted an error.
 task automatic finish_test();
   if (errors == 0) begin
     $display("TEST PASSED %s", TestName);
@@ -30,5 +31,6 @@ task automatic finish_test();
     $display("TEST FAILED %s with %0d errors", TestName, errors);
   end
   done = 1'b1;
+  if (Standalone && errors != 0) $fatal(1);
   if (Standalone) $finish;
 endtask

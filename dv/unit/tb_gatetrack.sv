@@ -15,19 +15,23 @@ module tb_gatetrack #(
   ) u_gate ();
 
   bit track_done;
+  int track_errors;
 
   if (Track) begin : g_track
     tb_track #(
       .Standalone (1'b0)
     ) u_track ();
 
-    assign track_done = u_track.done;
+    assign track_done   = u_track.done;
+    assign track_errors = u_track.errors;
   end else begin : g_no_track
-    assign track_done = 1'b1;
+    assign track_done   = 1'b1;
+    assign track_errors = 0;
   end
 
   initial begin
     wait (u_det_store.done && u_gate.done && track_done);
+    if (u_det_store.errors != 0 || u_gate.errors != 0 || track_errors != 0) $fatal(1);
     $finish;
   end
 
