@@ -5,6 +5,9 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 export BUILD PYTHON
 
+# Bus package, RAM wrappers, FIFO and arbiters, for the unit builds
+OVF_COMMON := $(shell sed -e 's/\#.*//' rtl/ovf_common.f)
+
 # Shipped builds
 BUILDS    := full min mixed
 TOP_full  := ovf_top

@@ -14,8 +14,7 @@ SCHED_RTL := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_sched.sv
 FRAME_RTL := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_frame_rd.sv \
   rtl/ovf_frame_check.sv rtl/ovf_frame_next.sv rtl/ovf_frame_walk.sv rtl/ovf_frame_end.sv \
   rtl/ovf_frame_load.sv rtl/ovf_frame_run.sv rtl/ovf_frame_ctl.sv
-STORE_RTL := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_sram_pkg.sv rtl/ovf_sram_1p.sv \
-  rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv rtl/ovf_det_store.sv
+STORE_RTL := $(OVF_COMMON) rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_det_store.sv
 
 FRAME_TESTS := tb_sched tb_frame tb_det_store
 

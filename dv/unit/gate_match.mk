@@ -5,9 +5,8 @@ GM_RTL_DIR ?= rtl
 GM_SETS    ?= 400
 GM_SEED    ?= 1
 GM_SIM_SEED := 132
-GM_RTL     := $(addprefix $(GM_RTL_DIR)/,ovf_bus_pkg.sv ovf_pkg.sv ovf_gate_pkg.sv ovf_sram_pkg.sv ovf_sram_1p.sv \
-	ovf_sram_decode.sv ovf_sram_tiles.sv \
-	ovf_prio_enc.sv ovf_gate_birth.sv ovf_gate_match.sv)
+GM_RTL     := $(OVF_COMMON) $(addprefix $(GM_RTL_DIR)/,ovf_pkg.sv ovf_gate_pkg.sv ovf_gate_birth.sv \
+	ovf_gate_match.sv)
 
 include dv/coverage/sim.mk
 

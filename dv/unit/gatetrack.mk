@@ -5,9 +5,7 @@ VERILATOR ?= verilator
 # Generated C++ is built at -O1, which halves the build time and still runs
 # the tests in well under a second.
 GT_BUILD ?= $(BUILD)/gatetrack
-GT_RTL := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_sram_pkg.sv rtl/ovf_sram_1p.sv \
-	rtl/ovf_sram_2p.sv rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv \
-	rtl/ovf_fifo.sv rtl/ovf_prio_enc.sv rtl/ovf_det_store.sv rtl/ovf_gate_birth.sv \
+GT_RTL := $(OVF_COMMON) rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv rtl/ovf_det_store.sv rtl/ovf_gate_birth.sv \
 	rtl/ovf_gate_scan.sv rtl/ovf_gate_cand.sv rtl/ovf_gate_match.sv rtl/ovf_gate_slots.sv \
 	rtl/ovf_gate_port.sv \
 	rtl/ovf_gate.sv rtl/ovf_track_out.sv rtl/ovf_track_finish.sv rtl/ovf_track_mgr.sv

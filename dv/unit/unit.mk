@@ -8,14 +8,13 @@ HOST_VFLAGS := --binary --timing --assert -Wno-fatal $(SIM_VFLAGS) -j 2 -Idv/uni
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 HOST_INCS   := dv/unit/ovf_tb_unit_common.svh
 
-HOST_COMMON := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_rr_arb.sv rtl/ovf_fifo.sv
+HOST_COMMON := $(OVF_COMMON) rtl/ovf_pkg.sv
 HOST_RTL_tb_axi_mgr      := $(HOST_COMMON) rtl/ovf_axi_issue.sv rtl/ovf_axi_resp.sv rtl/ovf_axi_rd.sv \
   rtl/ovf_axi_wr.sv rtl/ovf_axi_mgr.sv
 HOST_RTL_tb_client_queue := $(HOST_COMMON) rtl/ovf_client_queue.sv
 HOST_RTL_tb_part_guard   := $(HOST_COMMON) rtl/ovf_part_guard.sv
 HOST_RTL_tb_apb_regs     := $(HOST_COMMON) rtl/ovf_apb_regs.sv
-HOST_RTL_tb_sram         := rtl/ovf_sram_pkg.sv rtl/ovf_sram_1p.sv rtl/ovf_sram_2p.sv \
-	rtl/ovf_sram_decode.sv rtl/ovf_sram_tiles.sv
+HOST_RTL_tb_sram         := $(OVF_COMMON)
 HOST_RTL_tb_gate_birth   := rtl/ovf_bus_pkg.sv rtl/ovf_pkg.sv rtl/ovf_prio_enc.sv rtl/ovf_gate_birth.sv
 
 HOST_BIRTH_SIZES := 300 256 280 1000

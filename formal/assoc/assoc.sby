@@ -7,21 +7,13 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top ovf_gate_match_fv ovf_bus_pkg.sv ovf_pkg.sv ovf_gate_pkg.sv ovf_prio_enc.sv ovf_sram_pkg.sv ovf_sram_1p.sv ovf_sram_decode.sv ovf_sram_tiles.sv ovf_gate_birth_stub.sv ovf_gate_match.sv ovf_gate_match_check.sv ovf_gate_match_bind.sv ovf_gate_match_fv.sv
+read_slang -D FORMAL -D SYNTHESIS --top ovf_gate_match_fv -f rtl/ovf_common.f rtl/ovf_pkg.sv rtl/ovf_gate_pkg.sv ovf_gate_birth_stub.sv rtl/ovf_gate_match.sv ovf_gate_match_check.sv ovf_gate_match_bind.sv ovf_gate_match_fv.sv
 prep -top ovf_gate_match_fv
 async2sync
 
 [files]
-../../rtl/ovf_bus_pkg.sv
-../../rtl/ovf_pkg.sv
-../../rtl/ovf_gate_pkg.sv
-../../rtl/ovf_prio_enc.sv
-../../rtl/ovf_sram_pkg.sv
-../../rtl/ovf_sram_1p.sv
-../../rtl/ovf_sram_decode.sv
-../../rtl/ovf_sram_tiles.sv
+rtl ../../rtl
 ovf_gate_birth_stub.sv
-../../rtl/ovf_gate_match.sv
 ../checkers/ovf_gate_match_check.sv
 ../checkers/ovf_gate_match_bind.sv
 ovf_gate_match_fv.sv
