@@ -19,6 +19,12 @@ export SYNTH_HIERARCHICAL = 1
 export VERILOG_FILES      = $(call ovf_files,$(OVF_LIST))
 export SDC_FILE           = $(OVF_ROOT)/syn/ovf.sdc
 
+# A unit run at fewer tracks overrides the track count of the default
+# configuration and keeps every other field
+ifneq ($(OVF_TRACKS),)
+export VERILOG_TOP_PARAMS = Cfg '{Clients:4,Tracks:$(OVF_TRACKS),Detections:1024,Lanes:8,DescQueueDepth:4,ComplQueueDepth:4,AxiAddrWidth:40,AxiIdWidth:4}
+endif
+
 # Every macro the RAM wrappers can pick
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = $(foreach size,64x64 256x64 512x64 1024x64 2048x64 256x32 512x32 1024x32,RM_IHPSG13_1P_$(size)_c2_bm_bist) \
@@ -46,18 +52,28 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.6
 export PDN_TCL           = $(OVF_ROOT)/syn/pdn.tcl
 
+# Unit pins on two layers per edge
+# The guard, the matching unit and the track manager have about 1,740, 1,550
+# and 5,860 pins. On one layer per edge they crowd the edge tracks of a core
+# sized for their cells, and detailed route then fights for pin access along
+# the boundary.
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+
 # Units built around SRAM macros. The utilization counts the macros, which
 # leave little logic around them, so the core is sized tighter.
-ifneq ($(filter ovf_track_mgr ovf_gate_match,$(OVF_TOP)),)
+ifeq ($(OVF_TOP),ovf_gate_match)
 export CORE_UTILIZATION  = 55
 endif
 
-# The guard registers several hundred input bits straight from its ports (the
-# staged partitions and its copies of the AXI check slots). Repairing each of
-# them to a 0.2 ns hold margin against the SDC's smallest tree latency needs
-# more delay cells than the flow's limit of 20% of the instances, so the
-# repair aims at 0.05 ns here. The layout check itself is unchanged: no
-# negative hold slack at either corner.
-ifeq ($(OVF_TOP),ovf_part_guard)
-export HOLD_SLACK_MARGIN = 0.05
+# The track manager's macros are placed by syn/track_mgr_macros.tcl in a
+# core sized around them: two rows of four track macros between two bands of
+# logic 340 um high, side bands of 150 um, and the output buffer macros on
+# the top and bottom edges, where no pins go.
+ifeq ($(OVF_TOP),ovf_track_mgr)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 3615 1990
+export CORE_AREA           = 17.5 17.5 3597.5 1972.5
+export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/track_mgr_macros.tcl
+export PLACE_PINS_ARGS     = -exclude bottom:1070-2545 -exclude top:1070-2545
 endif
