@@ -1,0 +1,304 @@
+// APB register page of the range-Doppler engine with its window coefficient port and interrupt.
+module ovf_rdp_regs
+  import ovf_rdp_pkg::*;
+  import ovf_bus_pkg::*;
+#(
+  parameter ovf_rdp_cfg_t Cfg        = RdpDefaultCfg,
+  parameter type          apb_req_t  = ovf_apb_req_t,
+  parameter type          apb_rsp_t  = ovf_apb_rsp_t,
+  localparam int unsigned LevelWidth = 4,
+  localparam int unsigned IndexWidth = MaxFftLog
+) (
+  input  logic                  clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                  rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // PPROT, PSTRB and the address bits above the page are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  apb_req_t              apb_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output apb_rsp_t              apb_rsp_o,
+  input  logic                  busy_i,
+  input  logic                  resetting_i,
+  output logic                  soft_reset_o,
+  output rdp_window_t           window_o,
+  output logic                  push_o,
+  output logic [AddrWidth-1:0]  push_addr_o,
+  input  logic                  push_ready_i,
+  input  logic                  compl_valid_i,
+  input  rdp_compl_t            compl_head_i,
+  output logic                  compl_pop_o,
+  input  logic                  post_i,
+  input  logic                  post_error_i,
+  input  logic [LevelWidth-1:0] desc_level_i,
+  input  logic [LevelWidth-1:0] compl_level_i,
+  output logic                  coef_req_o,
+  output logic                  coef_we_o,
+  output logic                  coef_doppler_o,
+  output logic [IndexWidth-1:0] coef_index_o,
+  output logic [ CoefWidth-1:0] coef_wdata_o,
+  input  logic [ CoefWidth-1:0] coef_rdata_i,
+  output logic                  irq_o
+);
+
+  localparam int unsigned HighBits = AddrWidth - 32;
+  localparam logic [31:0] ConfigValue = {
+    16'd0,
+    4'(Cfg.ComplQueueDepth),
+    4'(Cfg.DescQueueDepth),
+    4'($clog2(Cfg.MaxDopplerFft)),
+    4'($clog2(Cfg.MaxRangeFft))
+  };
+
+  // ACCESS DECODE
+  logic                    access;
+  logic                    write;
+  logic [ApbAddrWidth-1:0] offset;
+  logic                    known;
+  logic                    read_only;
+  logic                    refused;
+  logic                    slverr;
+  logic [            31:0] rdata;
+  logic [            31:0] wdata;
+
+  assign access = apb_req_i.psel && apb_req_i.penable;
+  assign write  = apb_req_i.pwrite;
+  assign offset = apb_req_i.paddr[ApbAddrWidth-1:0];
+  assign wdata  = apb_req_i.pwdata;
+
+  // REGISTERS
+  logic [         31:0] win_base_lo_q;
+  logic [ HighBits-1:0] win_base_hi_q;
+  logic [         31:0] win_limit_lo_q;
+  logic [ HighBits-1:0] win_limit_hi_q;
+  logic [         31:0] desc_lo_q;
+  logic [ HighBits-1:0] desc_hi_q;
+  logic [          1:0] irq_status_q;
+  logic [          1:0] irq_enable_q;
+  logic [         31:0] frames_q;
+  logic [         31:0] refused_q;
+  logic [IndexWidth-1:0] coef_index_q;
+  logic                  coef_doppler_q;
+  logic                  coef_fresh_q;  // the table output holds the coefficient at the index
+
+  // COEFFICIENT PORT
+  // A COEF_DATA read answers from the table output, so the coefficient at the
+  // index is read ahead whenever the index moves and after every frame.
+  // An access comes at most every second cycle, which leaves the read a cycle.
+  logic coef_in_table;
+  logic coef_access;
+  logic coef_blocked;
+
+  assign coef_in_table = coef_doppler_q ? (coef_index_q < IndexWidth'(Cfg.MaxDopplerFft))
+                                        : ({1'b0, coef_index_q} < (IndexWidth + 1)'(Cfg.MaxRangeFft));
+  assign coef_blocked  = busy_i || !coef_fresh_q;
+  assign coef_access   = access && (offset == RegCoefData) && !coef_blocked;
+
+  always_comb begin
+    known     = 1'b1;
+    read_only = 1'b0;
+    refused   = 1'b0;
+    rdata     = '0;
+    case (offset)
+      RegId: begin
+        rdata     = RdpIdValue;
+        read_only = 1'b1;
+      end
+      RegConfig: begin
+        rdata     = ConfigValue;
+        read_only = 1'b1;
+      end
+      RegCtrl:      rdata = {31'd0, resetting_i};
+      RegStatus: begin
+        rdata     = {16'd0, compl_level_i, desc_level_i, 6'd0, resetting_i, busy_i};
+        read_only = 1'b1;
+      end
+      RegWinBaseLo: begin
+        rdata   = win_base_lo_q;
+        refused = write && busy_i;
+      end
+      RegWinBaseHi: begin
+        rdata   = 32'(win_base_hi_q);
+        refused = write && busy_i;
+      end
+      RegWinLimitLo: begin
+        rdata   = win_limit_lo_q;
+        refused = write && busy_i;
+      end
+      RegWinLimitHi: begin
+        rdata   = 32'(win_limit_hi_q);
+        refused = write && busy_i;
+      end
+      RegDescLo:    rdata = desc_lo_q;
+      RegDescHi: begin
+        rdata   = 32'(desc_hi_q);
+        refused = write && (!push_ready_i || resetting_i || desc_lo_q[5:0] != '0);
+      end
+      RegIrqStatus: rdata = 32'(irq_status_q);
+      RegIrqEnable: rdata = 32'(irq_enable_q);
+      RegFrames: begin
+        rdata     = frames_q;
+        read_only = 1'b1;
+      end
+      RegRefused: begin
+        rdata     = refused_q;
+        read_only = 1'b1;
+      end
+      RegComplPop:  refused = write && !compl_valid_i;
+      RegCoefAddr:  rdata = {15'd0, coef_doppler_q, 6'd0, coef_index_q};
+      RegCoefData: begin
+        rdata   = coef_in_table ? 32'(coef_rdata_i) : '0;
+        refused = coef_blocked;
+      end
+      default: begin
+        if (offset >= RegComplBase && offset < RegComplPop && offset[1:0] == 2'd0) begin
+          rdata     = compl_valid_i ? compl_word(compl_head_i, 32'(offset - RegComplBase) >> 2) : '0;
+          read_only = 1'b1;
+        end else begin
+          known = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign slverr = !known || (write && read_only) || refused;
+
+  always_comb begin
+    // Answer nothing while in reset, then every access in its access phase
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = rst_ni;
+    apb_rsp_o.pslverr = access && slverr;
+    apb_rsp_o.prdata  = (access && !write && !slverr) ? rdata : '0;
+  end
+
+  // WRITES
+  logic write_ok;
+  logic push_refused;
+
+  assign write_ok     = access && write && !slverr;
+  assign push_refused = access && write && (offset == RegDescHi) && refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_base_lo_q  <= '0;
+      win_base_hi_q  <= '0;
+      win_limit_lo_q <= '0;
+      win_limit_hi_q <= '0;
+      desc_lo_q      <= '0;
+      desc_hi_q      <= '0;
+      irq_enable_q   <= '0;
+    end else if (write_ok) begin
+      case (offset)
+        RegWinBaseLo:  win_base_lo_q <= wdata;
+        RegWinBaseHi:  win_base_hi_q <= wdata[HighBits-1:0];
+        RegWinLimitLo: win_limit_lo_q <= wdata;
+        RegWinLimitHi: win_limit_hi_q <= wdata[HighBits-1:0];
+        RegDescLo:     desc_lo_q <= wdata;
+        RegDescHi:     desc_hi_q <= wdata[HighBits-1:0];
+        RegIrqEnable:  irq_enable_q <= wdata[1:0];
+        default:       ;
+      endcase
+    end
+  end
+
+  assign window_o.base  = {win_base_hi_q, win_base_lo_q};
+  assign window_o.limit = {win_limit_hi_q, win_limit_lo_q};
+
+  // The pushed address is taken from the write data, as DESC_HI is written
+  // in the same cycle
+  assign push_o      = write_ok && (offset == RegDescHi);
+  assign push_addr_o = {wdata[HighBits-1:0], desc_lo_q};
+  assign compl_pop_o = write_ok && (offset == RegComplPop);
+
+  assign soft_reset_o = write_ok && (offset == RegCtrl) && wdata[0] && !resetting_i;
+
+  // INTERRUPT AND COUNTERS
+  logic [1:0] irq_post;
+
+  assign irq_post = post_i ? (post_error_i ? 2'b10 : 2'b01) : 2'b00;
+
+  // A post in the cycle of a clear leaves its bit set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else if (write_ok && offset == RegIrqStatus) begin
+      irq_status_q <= (irq_status_q & ~wdata[1:0]) | irq_post;
+    end else begin
+      irq_status_q <= irq_status_q | irq_post;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frames_q  <= '0;
+      refused_q <= '0;
+    end else begin
+      if (post_i) frames_q <= frames_q + 1'b1;
+      if (push_refused) refused_q <= refused_q + 1'b1;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // COEFFICIENT INDEX
+  logic coef_step;
+  logic coef_write;
+
+  assign coef_step  = coef_access;
+  assign coef_write = coef_access && write && coef_in_table;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_index_q   <= '0;
+      coef_doppler_q <= 1'b0;
+    end else if (write_ok && offset == RegCoefAddr) begin
+      coef_index_q   <= wdata[IndexWidth-1:0];
+      coef_doppler_q <= wdata[16];
+    end else if (coef_step) begin
+      coef_index_q <= coef_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_fresh_q <= 1'b0;
+    end else if (busy_i || coef_step || (write_ok && offset == RegCoefAddr)) begin
+      coef_fresh_q <= 1'b0;
+    end else begin
+      coef_fresh_q <= 1'b1;
+    end
+  end
+
+  // The write takes the current index, and the read ahead follows in a later
+  // cycle at the stepped index
+  assign coef_req_o     = coef_write || (!busy_i && !coef_fresh_q);
+  assign coef_we_o      = coef_write;
+  assign coef_doppler_o = coef_doppler_q;
+  assign coef_index_o   = coef_index_q;
+  assign coef_wdata_o   = wdata[CoefWidth-1:0];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  a_ready :
+  assert property (apb_rsp_o.pready);
+  a_setup_before_access :
+  assert property (apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
+  a_access_stable :
+  assert property (apb_req_i.psel && !apb_req_i.penable |=> $stable(apb_req_i.paddr) && $stable(
+      apb_req_i.pwrite) && $stable(apb_req_i.pwdata));
+  a_push_accepted :
+  assert property (push_o |-> push_ready_i && !resetting_i && push_addr_o[5:0] == '0);
+  a_pop_nonempty :
+  assert property (compl_pop_o |-> compl_valid_i);
+  a_coef_idle :
+  assert property (coef_req_o |-> !busy_i);
+  a_window_stable :
+  assert property (busy_i && $past(busy_i) |-> $stable(window_o));
+`endif
+
+endmodule
