@@ -173,7 +173,11 @@ Check
 Every field is copied at fetch and checked before any other transfer. The
 first failing check in this order ends the frame with status MALFORMED and
 its number as the detail. Checks of a pass, a test or the CFAR apply only when
-it is enabled.
+it is enabled, and a CFAR test counts as enabled only when ``cfar`` is set.
+Check 8 covers ``adc_addr`` and both strides with the range pass,
+``range_cube_addr`` always, ``doppler_cube_addr`` and ``power_map_addr`` with
+the Doppler pass and their write bits, and ``det_list_addr`` with ``cfar``
+and a capacity above 0.
 
 == ================== ===========================================================
 #  Name               Fails when
@@ -231,7 +235,8 @@ Word Bits     Meaning
               5 ABORTED
 0    7:4      detail: check number for MALFORMED, buffer number for WINDOW, the
               AXI response (2 SLVERR, 3 DECERR) for a bus error, 0 otherwise
-0    9:8      phase: 0 fetch and check, 1 range pass, 2 Doppler pass
+0    9:8      phase: 0 fetch and check, 1 range pass, 2 Doppler pass; for
+              status OK the last pass that ran
 0    16       the detection list overflowed
 1    31:0     tag of the descriptor (0 if the fetch failed)
 2    31:0     detections found, including those past the capacity
@@ -310,8 +315,9 @@ FFT
 Let the vector x have M = N (or C) entries, m = log2 M, and radix-2 steps
 s = 0 .. m-1 in order. The scale mask bit s of the pass (``range_scale`` or
 ``doppler_scale``) controls step s. A butterfly output v is computed exactly
-(17 bits) and becomes ``(v + 1) >> 1`` if the step is scaled, else
-``sat16(v)``.
+(17 bits) and becomes ``sat16((v + 1) >> 1)`` if the step is scaled, else
+``sat16(v)``. The scaled form clamps only for a difference of 65,535, which
+needs a component of -32,768.
 
 Twiddles come from a table of MaxFft = 1024 entries:
 ``W(k) = (round(32768 cos(2 pi k/1024)), round(-32768 sin(2 pi k/1024)))``,
@@ -464,7 +470,8 @@ empties the datapath, and posts a completion with status ABORTED for the
 running frame and then for each queued frame in queue order. Then the engine
 is idle and the soft reset ends. The registers, the window tables, the
 completions already waiting and the counters are kept. Pushes during a soft
-reset are refused. A soft reset while idle ends in a few cycles. Every
+reset are refused. A soft reset while idle ends in a few cycles. A frame that is already ending after
+a bus error when the soft reset comes keeps its error status. Every
 register can be accessed in the first cycle after the soft reset ends.
 
 Hardware reset
@@ -508,8 +515,9 @@ the README.
   ``1.1*(N*C*A + R*C*A) + 2*R*C + 20,000`` cycles.
 * Accuracy: with every FFT step scaled, each output component is within
   1.5 LSB rms and 6 LSB peak over a vector of a float64 FFT of the same
-  windowed input divided by M, at every FFT size, for full-scale and
-  low-level inputs. The CFAR detections equal those of a float64 CFAR on the
+  windowed input divided by M, at every FFT size, for full-scale inputs
+  (complex magnitude up to 32,767) and low-level
+  inputs. The CFAR detections equal those of a float64 CFAR on the
   same map except for cells within 0.1% of a threshold.
 * Scenes: every point target whose processed SNR is 20 dB or more is detected
   within one bin of its true range and Doppler bins, with Ns at least N/2 and
