@@ -1,6 +1,6 @@
 // AXI4 memory model with random latency, backpressure and error injection.
 module ovf_tb_axi_mem
-  import ovf_pkg::*, ovf_bus_pkg::*;
+  import ovf_bus_pkg::*;
 #(
     parameter type axi_req_t = ovf_axi_req_t,
     parameter type axi_rsp_t = ovf_axi_rsp_t
