@@ -33,12 +33,13 @@ module ovf_rdp_regs
   input  logic                  post_error_i,
   input  logic [LevelWidth-1:0] desc_level_i,
   input  logic [LevelWidth-1:0] compl_level_i,
-  output logic                  coef_req_o,
-  output logic                  coef_we_o,
+  output logic                  coef_wr_o,
+  output logic                  coef_rd_o,
   output logic                  coef_doppler_o,
-  output logic [IndexWidth-1:0] coef_index_o,
+  output logic [IndexWidth-1:0] coef_wr_index_o,
+  output logic [IndexWidth-1:0] coef_rd_index_o,
   output logic [ CoefWidth-1:0] coef_wdata_o,
-  input  logic [ CoefWidth-1:0] coef_rdata_i,
+  input  logic [ CoefWidth-1:0] coef_rdata_i,  // the cycle after coef_rd_o
   output logic                  irq_o
 );
 
@@ -80,20 +81,19 @@ module ovf_rdp_regs
   logic [         31:0] refused_q;
   logic [IndexWidth-1:0] coef_index_q;
   logic                  coef_doppler_q;
-  logic                  coef_fresh_q;  // the table output holds the coefficient at the index
+  logic [ CoefWidth-1:0] coef_data_q;   // coefficient at the index, read ahead
 
   // COEFFICIENT PORT
-  // A COEF_DATA read answers from the table output, so the coefficient at the
-  // index is read ahead whenever the index moves and after every frame.
-  // An access comes at most every second cycle, which leaves the read a cycle.
-  logic coef_in_table;
+  // A COEF_DATA read answers from a register, so the coefficient at the next
+  // index is read ahead in the cycle that moves the index. The table data
+  // comes a cycle later and the register takes it at the end of that cycle,
+  // in time for the next access, which comes at least two cycles later. The
+  // index does not move while a frame runs, so the register stays valid.
   logic coef_access;
   logic coef_blocked;
 
-  assign coef_in_table = coef_doppler_q ? (coef_index_q < IndexWidth'(Cfg.MaxDopplerFft))
-                                        : ({1'b0, coef_index_q} < (IndexWidth + 1)'(Cfg.MaxRangeFft));
-  assign coef_blocked  = busy_i || !coef_fresh_q;
-  assign coef_access   = access && (offset == RegCoefData) && !coef_blocked;
+  assign coef_blocked = busy_i;
+  assign coef_access  = access && (offset == RegCoefData) && !coef_blocked;
 
   always_comb begin
     known     = 1'b1;
@@ -148,7 +148,7 @@ module ovf_rdp_regs
       RegComplPop:  refused = write && !compl_valid_i;
       RegCoefAddr:  rdata = {15'd0, coef_doppler_q, 6'd0, coef_index_q};
       RegCoefData: begin
-        rdata   = coef_in_table ? 32'(coef_rdata_i) : '0;
+        rdata   = 32'(coef_data_q);
         refused = coef_blocked;
       end
       default: begin
@@ -242,41 +242,46 @@ module ovf_rdp_regs
   assign irq_o = |(irq_status_q & irq_enable_q);
 
   // COEFFICIENT INDEX
-  logic coef_step;
-  logic coef_write;
+  logic                  coef_addr_write;
+  logic [IndexWidth-1:0] coef_next_index;
+  logic                  coef_primed_q;
+  logic                  coef_capture_q;
 
-  assign coef_step  = coef_access;
-  assign coef_write = coef_access && write && coef_in_table;
+  assign coef_addr_write = write_ok && offset == RegCoefAddr;
+  assign coef_next_index = coef_addr_write ? wdata[IndexWidth-1:0] : coef_index_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_index_q   <= '0;
       coef_doppler_q <= 1'b0;
-    end else if (write_ok && offset == RegCoefAddr) begin
+    end else if (coef_addr_write) begin
       coef_index_q   <= wdata[IndexWidth-1:0];
       coef_doppler_q <= wdata[16];
-    end else if (coef_step) begin
-      coef_index_q <= coef_index_q + 1'b1;
+    end else if (coef_access) begin
+      coef_index_q <= coef_next_index;
     end
   end
+
+  // The write takes the current index and the read ahead the next one. The
+  // first read ahead follows the reset.
+  assign coef_wr_o       = coef_access && write;
+  assign coef_rd_o       = coef_addr_write || coef_access || !coef_primed_q;
+  assign coef_doppler_o  = coef_addr_write ? wdata[16] : coef_doppler_q;
+  assign coef_wr_index_o = coef_index_q;
+  assign coef_rd_index_o = coef_primed_q ? coef_next_index : coef_index_q;
+  assign coef_wdata_o    = wdata[CoefWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coef_fresh_q <= 1'b0;
-    end else if (busy_i || coef_step || (write_ok && offset == RegCoefAddr)) begin
-      coef_fresh_q <= 1'b0;
+      coef_primed_q  <= 1'b0;
+      coef_capture_q <= 1'b0;
+      coef_data_q    <= '0;
     end else begin
-      coef_fresh_q <= 1'b1;
+      coef_primed_q  <= 1'b1;
+      coef_capture_q <= coef_rd_o;
+      if (coef_capture_q) coef_data_q <= coef_rdata_i;
     end
   end
-
-  // The write takes the current index, and the read ahead follows in a later
-  // cycle at the stepped index
-  assign coef_req_o     = coef_write || (!busy_i && !coef_fresh_q);
-  assign coef_we_o      = coef_write;
-  assign coef_doppler_o = coef_doppler_q;
-  assign coef_index_o   = coef_index_q;
-  assign coef_wdata_o   = wdata[CoefWidth-1:0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -296,7 +301,7 @@ module ovf_rdp_regs
   a_pop_nonempty :
   assert property (compl_pop_o |-> compl_valid_i);
   a_coef_idle :
-  assert property (coef_req_o |-> !busy_i);
+  assert property (coef_wr_o || coef_rd_o |-> !busy_i || !coef_primed_q);
   a_window_stable :
   assert property (busy_i && $past(busy_i) |-> $stable(window_o));
 `endif

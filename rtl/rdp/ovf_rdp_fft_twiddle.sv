@@ -1,0 +1,152 @@
+// Twiddle multiplier after an even stage of the FFT, for a pair or for a radix-2 first step.
+module ovf_rdp_fft_twiddle
+  import ovf_rdp_pkg::*, ovf_rdp_twiddle_pkg::*;
+#(
+  parameter int unsigned Log = 2  // the stage before holds 2^Log samples, Log even
+) (
+  input  logic                        clk_i,
+  // Assertions disable on the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                        rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                        clear_i,
+  input  logic                        advance_i,
+  input  logic                        first_step_i,  // the stage before is the radix-2 first step
+  input  rdp_sample_t                 data_i,
+  input  logic        [MaxFftLog-1:0] index_i,
+  input  logic                        live_i,
+  output rdp_sample_t                 data_o,
+  output logic        [MaxFftLog-1:0] index_o,
+  output logic                        live_o,
+  output logic        [          1:0] sat_o          // clamped in the previous cycle
+);
+
+  localparam int unsigned Depth = 4;  // registers from data_i to data_o
+  localparam int unsigned ProductBits = SampleBits + TwiddleBits;
+
+  typedef logic signed [ProductBits-1:0] product_t;
+  typedef logic signed [ProductBits:0] total_t;
+
+  // TABLE INDEX
+  // After a pair of blocks of 4*2^Log, quarter q of a block takes the
+  // exponent i*e_q with e = 0, 2, 1, 3 in steps of 1024/(4*2^Log) entries.
+  // After a first step over 2*2^Log, the lower half takes i in steps of
+  // 1024/(2*2^Log) entries.
+  logic [              Log-1:0] offset;
+  logic [                  1:0] quarter;
+  logic [              Log+1:0] exponent;
+  logic [TwiddleIndexWidth-1:0] table_index;
+
+  assign offset  = index_i[Log-1:0];
+  assign quarter = index_i[Log+1:Log];
+
+  always_comb begin
+    exponent = '0;
+    if (first_step_i) begin
+      exponent = index_i[Log] ? (Log + 2)'(offset) : '0;
+    end else begin
+      case (quarter)
+        2'd1:    exponent = (Log + 2)'(offset) << 1;
+        2'd2:    exponent = (Log + 2)'(offset);
+        2'd3:    exponent = ((Log + 2)'(offset) << 1) + (Log + 2)'(offset);
+        default: exponent = '0;
+      endcase
+    end
+    table_index = first_step_i ? TwiddleIndexWidth'(exponent) << (9 - Log)
+                               : TwiddleIndexWidth'(exponent) << (8 - Log);
+  end
+
+  // PIPELINE
+  // Index, twiddle, the four products and the rounded sums each take a
+  // register, so no product feeds an adder in the same cycle.
+  rdp_sample_t                          data_q        [    2];
+  logic         [        MaxFftLog-1:0] index_q       [Depth];
+  logic         [            Depth-1:0] live_q;
+  logic         [TwiddleIndexWidth-1:0] table_index_q;
+  rdp_twiddle_t                         twiddle_q;
+  product_t                             re_re_q;
+  product_t                             im_im_q;
+  product_t                             re_im_q;
+  product_t                             im_re_q;
+  rdp_sample_t                          result_q;
+  logic         [                  1:0] sat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      data_q[0]     <= data_i;
+      table_index_q <= table_index;
+      data_q[1]     <= data_q[0];
+      twiddle_q     <= twiddle(table_index_q);
+      re_re_q       <= product_t'(data_q[1].i) * product_t'(twiddle_q.re);
+      im_im_q       <= product_t'(data_q[1].q) * product_t'(twiddle_q.im);
+      re_im_q       <= product_t'(data_q[1].i) * product_t'(twiddle_q.im);
+      im_re_q       <= product_t'(data_q[1].q) * product_t'(twiddle_q.re);
+      result_q.i    <= round(total_t'(re_re_q) - total_t'(im_im_q));
+      result_q.q    <= round(total_t'(re_im_q) + total_t'(im_re_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < Depth; k++) begin
+        index_q[k] <= '0;
+      end
+      live_q <= '0;
+      sat_q  <= '0;
+    end else if (clear_i) begin
+      live_q <= '0;
+      sat_q  <= '0;
+    end else begin
+      sat_q <= '0;
+      if (advance_i) begin
+        index_q[0] <= index_i;
+        live_q[0]  <= live_i;
+        for (int unsigned k = 1; k < Depth; k++) begin
+          index_q[k] <= index_q[k-1];
+          live_q[k]  <= live_q[k-1];
+        end
+        if (live_q[Depth-2]) begin
+          sat_q <= 2'(clamps(total_t'(re_re_q) - total_t'(im_im_q))) +
+            2'(clamps(total_t'(re_im_q) + total_t'(im_re_q)));
+        end
+      end
+    end
+  end
+
+  assign data_o  = result_q;
+  assign index_o = index_q[Depth-1];
+  assign live_o  = live_q[Depth-1];
+  assign sat_o   = sat_q;
+
+  // ROUNDING
+  function automatic logic signed [SampleBits-1:0] round(total_t value);
+    total_t shifted;
+    shifted = (value + total_t'(1 << 14)) >>> 15;
+    if (shifted > total_t'(32767)) begin
+      return 16'sh7fff;
+    end else if (shifted < total_t'(-32768)) begin
+      return 16'sh8000;
+    end
+    return shifted[SampleBits-1:0];
+  endfunction
+
+  function automatic logic clamps(total_t value);
+    total_t shifted;
+    shifted = (value + total_t'(1 << 14)) >>> 15;
+    return shifted > total_t'(32767) || shifted < total_t'(-32768);
+  endfunction
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_table_range :
+  assert property (advance_i |-> table_index < TwiddleIndexWidth'(768));
+  a_sat_clear :
+  assert property (advance_i && !clear_i && !live_q[Depth-2] |=> sat_q == '0);
+  initial begin
+    a_log_even : assert (Log % 2 == 0 && Log >= 2 && Log <= 8);
+  end
+`endif
+
+endmodule
