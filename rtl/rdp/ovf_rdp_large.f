@@ -1,0 +1,4 @@
+-f rtl/ovf_common.f
+-f rtl/rdp/ovf_rdp_core.f
+rtl/rdp/ovf_rdp_top.sv
+rtl/rdp/builds/ovf_rdp_build_large.sv
