@@ -286,6 +286,7 @@ Word Bits    Field
 0    28:24   flags: [24] Doppler test on, [25] range test on, [26] peak test on,
              copied from the descriptor, [27] the range test used the lower side
              only, [28] the upper side only, both 0 with the range test off
+0    31:29   zero
 0    63:32   power of the cell
 1    31:0    Doppler noise estimate (0 with the Doppler test off)
 1    63:32   range noise estimate (0 with the range test off)
