@@ -45,6 +45,7 @@ module ovf_rdp_seq
   output logic                            drain_o,
   input  logic                            fft_in_fire_i,
   input  logic                            fft_out_fire_i,
+  input  logic                            tile_idle_i,
   input  logic                            fft_idle_i,
   input  logic                            integ_idle_i,
   input  logic                            records_done_i,
@@ -165,7 +166,7 @@ module ovf_rdp_seq
   // The unit idle flags are registered at different depths, so an end is
   // taken only after its condition has held for SettleCycles cycles.
   assign pass_quiet = !rd_walk_busy && !cube_walk_busy && !power_walk_busy && out_done
-                   && rd_idle_i && wr_idle_i && fft_idle_i && integ_idle_i
+                   && rd_idle_i && wr_idle_i && tile_idle_i && fft_idle_i && integ_idle_i
                    && (!(pass_q.doppler && desc_q.cfar) || records_done_i);
   assign stop_quiet = rd_idle_i && wr_idle_i;
   assign settled = settle_q == SettleWidth'(SettleCycles - 1);

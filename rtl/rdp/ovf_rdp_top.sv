@@ -89,6 +89,7 @@ module ovf_rdp_top
   logic                            fft_ready;
   logic                            fft_idle;
   logic                            integ_idle;
+  logic                            tile_idle;
   logic                            cfar_valid;
   logic           [PowerWidth-1:0] cfar_value;
   logic                            cfar_ready;
@@ -199,6 +200,7 @@ module ovf_rdp_top
     .drain_o          (drain),
     .fft_in_fire_i    (win_valid && win_ready),
     .fft_out_fire_i   (fft_valid && fft_ready),
+    .tile_idle_i      (tile_idle),
     .fft_idle_i       (fft_idle),
     .integ_idle_i     (integ_idle),
     .records_done_i   (records_done),
@@ -261,7 +263,7 @@ module ovf_rdp_top
     .sample_valid_o (sample_valid),
     .sample_o       (sample),
     .sample_ready_i (sample_ready),
-    .idle_o         ()
+    .idle_o         (tile_idle)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
