@@ -39,6 +39,7 @@ module ovf_tb_axi_mem
   int unsigned latency_min;
   int unsigned latency_max;
   int unsigned stall_percent;
+  bit          aw_waits_for_w;  // hold AWREADY until WVALID, as a subordinate may
   longint unsigned rng;
   error_range_t error_ranges[$];
 
@@ -63,6 +64,7 @@ module ovf_tb_axi_mem
     latency_min = 0;
     latency_max = 0;
     stall_percent = 0;
+    aw_waits_for_w = 1'b0;
     rng = 64'h9e37_79b9_7f4a_7c15;
     now = 0;
     errors = 0;
@@ -185,7 +187,7 @@ module ovf_tb_axi_mem
 
       // ready lines
       rsp_q.ar_ready <= !stall();
-      rsp_q.aw_ready <= !stall();
+      rsp_q.aw_ready <= !stall() && (!aw_waits_for_w || req_i.w_valid);
       rsp_q.w_ready  <= write_queue.size() != 0 && !stall();
 
       // read data, bursts of different IDs interleave beat by beat

@@ -165,35 +165,26 @@ module ovf_rdp_axi_wr
   assign aw_load = arb_valid && aw_free && (bursts_q < BurstCountWidth'(MaxBursts)) && issue_ok_i;
 
   // ADDRESS REGISTER
-  stream_t                  aw_stream_q;
-  logic    [BurstWidth-1:0] aw_beats_q;
-  logic                     aw_done;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_o  <= 1'b0;
-      aw_addr_o   <= '0;
-      aw_len_o    <= '0;
-      aw_stream_q <= '0;
-      aw_beats_q  <= '0;
+      aw_valid_o <= 1'b0;
+      aw_addr_o  <= '0;
+      aw_len_o   <= '0;
     end else if (clear_i) begin
       aw_valid_o <= 1'b0;
     end else if (aw_free) begin
       aw_valid_o <= aw_load;
       if (aw_load) begin
-        aw_addr_o   <= slot_addr[arb_index];
-        aw_len_o    <= 8'(slot_beats[arb_index] - 1'b1);
-        aw_stream_q <= arb_index;
-        aw_beats_q  <= slot_beats[arb_index];
+        aw_addr_o <= slot_addr[arb_index];
+        aw_len_o  <= 8'(slot_beats[arb_index] - 1'b1);
       end
     end
   end
 
-  assign aw_done = aw_valid_o && aw_ready_i;
-
   // WRITE DATA ORDER
-  // Each accepted AW queues its stream, so W beats follow the AW order and
-  // never lead their AW.
+  // Each loaded AW queues its stream, so W beats follow the AW order. They
+  // may lead their AW handshake, because a subordinate may wait for WVALID
+  // before it raises AWREADY.
   order_t                       order_entry;
   order_t                       order_head;
   logic                         order_empty;
@@ -201,8 +192,8 @@ module ovf_rdp_axi_wr
   logic                         unused_order_full;
   logic   [BurstCountWidth-1:0] unused_order_level;
 
-  assign order_entry.stream = aw_stream_q;
-  assign order_entry.beats  = aw_beats_q;
+  assign order_entry.stream = arb_index;
+  assign order_entry.beats  = slot_beats[arb_index];
 
   ovf_fifo #(
     .T    (order_t),
@@ -211,7 +202,7 @@ module ovf_rdp_axi_wr
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .flush_i(clear_i),
-    .push_i (aw_done),
+    .push_i (aw_load),
     .data_i (order_entry),
     .pop_i  (order_pop),
     .data_o (order_head),
@@ -318,9 +309,10 @@ module ovf_rdp_axi_wr
   assert property (aw_valid_o |->
     aw_addr_o >= window_i.base && aw_addr_o + AddrWidth'({aw_len_o, 3'b111}) <= window_i.limit);
   a_aw_beats_held :
-  assert property (aw_done |->
-    committed_q[aw_stream_q] >= LevelWidth'(aw_beats_q)
-    && committed_q[aw_stream_q] <= beat_level[aw_stream_q]);
+  assert property (aw_load |-> beat_level[arb_index] - committed_q[arb_index]
+                               >= LevelWidth'(slot_beats[arb_index]));
+  a_w_not_waiting :
+  assert property (!order_empty && w_free |-> w_load);
   a_bursts_bound :
   assert property (bursts_q <= BurstCountWidth'(MaxBursts));
   a_clear_quiet :

@@ -506,6 +506,8 @@ module tb_rdp_axi;
     u_mem.set_seed(64'(seed));
     u_mem.set_latency(20, 60);
     u_mem.set_stall(20);
+    // Odd seeds hold AWREADY until the write data is offered
+    u_mem.aw_waits_for_w = seed[0];
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
