@@ -99,9 +99,9 @@ Offset       Name              Access Description
 
 The engine is busy (``STATUS[0]``) from a push that is accepted until the
 completion of the last queued or running frame is posted. While it is busy,
-writes to the four window registers and any access to ``COEF_DATA`` raise
-PSLVERR, so a frame always runs with the window and tables that were in place
-at its push. A write to ``COEF_DATA`` at an index at or past the table's size
+writes to the four window registers and to ``COEF_ADDR`` and any access to
+``COEF_DATA`` raise PSLVERR, so a frame always runs with the window and tables
+that were in place at its push. A write to ``COEF_DATA`` at an index at or past the table's size
 (MaxRangeFft for the range table, MaxDopplerFft for the Doppler table) is
 ignored, and a read there returns zero. Both still step the index.
 

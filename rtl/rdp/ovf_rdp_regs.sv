@@ -87,8 +87,9 @@ module ovf_rdp_regs
   // A COEF_DATA read answers from a register, so the coefficient at the next
   // index is read ahead in the cycle that moves the index. The table data
   // comes a cycle later and the register takes it at the end of that cycle,
-  // in time for the next access, which comes at least two cycles later. The
-  // index does not move while a frame runs, so the register stays valid.
+  // in time for the next access, which comes at least two cycles later. Both
+  // coefficient registers refuse writes while a frame runs, as the passes
+  // own the table's read port, so the index and the register stay valid.
   logic coef_access;
   logic coef_blocked;
 
@@ -146,7 +147,10 @@ module ovf_rdp_regs
         read_only = 1'b1;
       end
       RegComplPop:  refused = write && !compl_valid_i;
-      RegCoefAddr:  rdata = {15'd0, coef_doppler_q, 6'd0, coef_index_q};
+      RegCoefAddr: begin
+        rdata   = {15'd0, coef_doppler_q, 6'd0, coef_index_q};
+        refused = write && busy_i;
+      end
       RegCoefData: begin
         rdata   = 32'(coef_data_q);
         refused = coef_blocked;
@@ -216,7 +220,8 @@ module ovf_rdp_regs
   // INTERRUPT AND COUNTERS
   logic [1:0] irq_post;
 
-  assign irq_post = post_i ? (post_error_i ? 2'b10 : 2'b01) : 2'b00;
+  assign irq_post[IrqDone]  = post_i && !post_error_i;
+  assign irq_post[IrqError] = post_i && post_error_i;
 
   // A post in the cycle of a clear leaves its bit set
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,7 +306,7 @@ module ovf_rdp_regs
   a_pop_nonempty :
   assert property (compl_pop_o |-> compl_valid_i);
   a_coef_idle :
-  assert property (coef_wr_o || coef_rd_o |-> !busy_i || !coef_primed_q);
+  assert property (coef_wr_o || coef_rd_o |-> !busy_i);
   a_window_stable :
   assert property (busy_i && $past(busy_i) |-> $stable(window_o));
 `endif
