@@ -2,6 +2,7 @@
 module ovf_sram_2p #(
   parameter int unsigned Depth    = 256,
   parameter int unsigned Width    = 32,
+  parameter bit          OutReg   = 1'b0,  // read data one cycle later, from flops
   parameter int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                clk_i,
@@ -55,6 +56,7 @@ module ovf_sram_2p #(
       .Width      (Width),
       .MacroDepth (MacroDepth),
       .MacroWidth (MacroWidth),
+      .OutReg     (OutReg),
       .AddrBits   (AddrBits)
     ) u_tiles (
       .clk_i        (clk_i),
@@ -144,18 +146,28 @@ module ovf_sram_2p #(
       end
     end
 
+    logic [Width-1:0] rdata_q;
+
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
 `ifndef SYNTHESIS
         if (wr_en_i && wr_addr_i == rd_addr_i) begin
-          rd_data_o <= 'x;
+          rdata_q <= 'x;
         end else begin
-          rd_data_o <= mem_q[rd_addr_i];
+          rdata_q <= mem_q[rd_addr_i];
         end
 `else
-        rd_data_o <= mem_q[rd_addr_i];
+        rdata_q <= mem_q[rd_addr_i];
 `endif
       end
+    end
+
+    if (OutReg) begin : g_out_reg
+      always_ff @(posedge clk_i) begin
+        rd_data_o <= rdata_q;
+      end
+    end else begin : g_direct
+      assign rd_data_o = rdata_q;
     end
   end
 

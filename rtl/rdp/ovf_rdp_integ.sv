@@ -203,7 +203,7 @@ module ovf_rdp_integ
   power_t accumulated;
   logic [PowerWidth:0] sum;
   logic handover;
-  power_t set_data_q[2];  // RAM read data, registered before any logic
+  power_t set_rdata[2];  // registered behind each macro, ahead of the depth mux
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +226,7 @@ module ovf_rdp_integ
 
   assign square_i    = sample1_q.i * sample1_q.i;
   assign square_q    = sample1_q.q * sample1_q.q;
-  assign accumulated = set_data_q[set3_q];
+  assign accumulated = set_rdata[set3_q];
   assign sum         = {1'b0, accumulated} + {1'b0, power3_q};
 
   always_ff @(posedge clk_i) begin
@@ -352,14 +352,13 @@ module ovf_rdp_integ
     end
   end
 
-  assign drain_value = set_data_q[drain_source_q[1]];
+  assign drain_value = set_rdata[drain_source_q[1]];
 
   // ROW SETS
   logic      [1:0] set_write;
   logic      [1:0] rmw_read;
   logic      [1:0] drain_read;
   set_addr_t       set_read_addr[2];
-  power_t          set_rdata    [2];
 
   for (genvar s = 0; s < 2; s++) begin : g_set
     assign set_write[s]     = valid4_q && set4_q == 1'(s);
@@ -368,8 +367,9 @@ module ovf_rdp_integ
     assign set_read_addr[s] = rmw_read[s] ? addr1_q : drain_addr;
 
     ovf_sram_2p #(
-      .Depth(SetDepth),
-      .Width(PowerWidth)
+      .Depth (SetDepth),
+      .Width (PowerWidth),
+      .OutReg(1'b1)
     ) u_ram (
       .clk_i    (clk_i),
       .wr_en_i  (set_write[s]),
@@ -380,10 +380,6 @@ module ovf_rdp_integ
       .rd_addr_i(set_read_addr[s]),
       .rd_data_o(set_rdata[s])
     );
-
-    always_ff @(posedge clk_i) begin
-      set_data_q[s] <= set_rdata[s];
-    end
   end
 
   // POWER MAP AND CFAR QUEUES
