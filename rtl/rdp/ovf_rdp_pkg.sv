@@ -22,9 +22,7 @@ package ovf_rdp_pkg;
 
   // Upper ends of the configuration ranges. Formats and internal structs are
   // sized for these so that one set of types serves every build.
-  localparam int unsigned MaxFft         = 1024;
   localparam int unsigned MaxFftLog      = 10;
-  localparam int unsigned MaxChirps      = 256;
   localparam int unsigned MaxChirpsLog   = 8;
   localparam int unsigned MaxChannels    = 256;
   localparam int unsigned MinFft         = 16;
@@ -39,7 +37,6 @@ package ovf_rdp_pkg;
   localparam int unsigned SizeWidth      = 11;     // N, Ns, R: 0 to 1024
   localparam int unsigned ChirpWidth     = 9;      // C, Nc, A: 0 to 256
   localparam int unsigned LogWidth       = 4;      // log2 of an FFT size
-  localparam int unsigned RangeBinWidth  = 10;     // range bin index
   localparam int unsigned DopplerBinWidth = 8;     // Doppler bin index
   localparam int unsigned SegBeatWidth   = 16;     // beats of one segment
   localparam int unsigned CountWidth     = 32;

@@ -505,6 +505,7 @@ module ovf_rdp_seq
   vector_t                 in_vector_q;
   vector_t                 out_vector_q;
   vector_t                 vectors_q;
+  logic                    drain_q;
 
   assign in_done  = in_vector_q == vectors_q;
   assign out_done = out_vector_q == vectors_q;
@@ -546,7 +547,17 @@ module ovf_rdp_seq
   assign cfar_start_o = state_q == SeqDopplerStart && desc_q.cfar;
   assign pass_o       = pass_q;
   assign desc_o       = desc_q;
-  assign drain_o      = in_pass && in_done;
+  assign drain_o      = drain_q;
+
+  // Drain comes a cycle after the last input, from a flop, as it steers the
+  // advance of every FFT stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= in_pass && in_done && !(enter_range || enter_doppler);
+    end
+  end
 
   // COUNTERS
   // Window and FFT saturations go to the running pass. Counts freeze at the

@@ -248,7 +248,6 @@ module ovf_rdp_top
   assign rd_beat_ready   = (rd_beat.kind == ReadFetch) || tile_beat_ready;
 
   // FEED
-  /* verilator lint_off PINCONNECTEMPTY */
   ovf_rdp_tile #(
     .Cfg(Cfg)
   ) u_tile (
@@ -265,7 +264,6 @@ module ovf_rdp_top
     .sample_ready_i (sample_ready),
     .idle_o         (tile_idle)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // WINDOW
   // The host port of the registers serves both table ports
