@@ -71,6 +71,16 @@ module ovf_rdp_fft_twiddle
   rdp_sample_t                          result_q;
   logic         [                  1:0] sat_q;
 
+  total_t       real_total;
+  total_t       imag_total;
+  rdp_rounded_t real_part;
+  rdp_rounded_t imag_part;
+
+  assign real_total = total_t'(re_re_q) - total_t'(im_im_q);
+  assign imag_total = total_t'(re_im_q) + total_t'(im_re_q);
+  assign real_part  = round_product(rdp_wide_t'(real_total));
+  assign imag_part  = round_product(rdp_wide_t'(imag_total));
+
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       data_q[0]     <= data_i;
@@ -81,8 +91,8 @@ module ovf_rdp_fft_twiddle
       im_im_q       <= product_t'(data_q[1].q) * product_t'(twiddle_q.im);
       re_im_q       <= product_t'(data_q[1].i) * product_t'(twiddle_q.im);
       im_re_q       <= product_t'(data_q[1].q) * product_t'(twiddle_q.re);
-      result_q.i    <= round(total_t'(re_re_q) - total_t'(im_im_q));
-      result_q.q    <= round(total_t'(re_im_q) + total_t'(im_re_q));
+      result_q.i    <= real_part.value;
+      result_q.q    <= imag_part.value;
     end
   end
 
@@ -106,8 +116,7 @@ module ovf_rdp_fft_twiddle
           live_q[k]  <= live_q[k-1];
         end
         if (live_q[Depth-2]) begin
-          sat_q <= 2'(clamps(total_t'(re_re_q) - total_t'(im_im_q))) +
-            2'(clamps(total_t'(re_im_q) + total_t'(im_re_q)));
+          sat_q <= 2'(real_part.clamped) + 2'(imag_part.clamped);
         end
       end
     end
@@ -119,22 +128,6 @@ module ovf_rdp_fft_twiddle
   assign sat_o   = sat_q;
 
   // ROUNDING
-  function automatic logic signed [SampleBits-1:0] round(total_t value);
-    total_t shifted;
-    shifted = (value + total_t'(1 << 14)) >>> 15;
-    if (shifted > total_t'(32767)) begin
-      return 16'sh7fff;
-    end else if (shifted < total_t'(-32768)) begin
-      return 16'sh8000;
-    end
-    return shifted[SampleBits-1:0];
-  endfunction
-
-  function automatic logic clamps(total_t value);
-    total_t shifted;
-    shifted = (value + total_t'(1 << 14)) >>> 15;
-    return shifted > total_t'(32767) || shifted < total_t'(-32768);
-  endfunction
 
   // ASSERTIONS
 `ifndef SYNTHESIS

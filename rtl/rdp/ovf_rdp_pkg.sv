@@ -309,6 +309,33 @@ package ovf_rdp_pkg;
     logic [MaxFftLog-1:0]    scale;         // bit s scales radix-2 step s
   } rdp_pass_cfg_t;
 
+  // PRODUCT ROUNDING
+  // Window and twiddle products carry 15 fraction bits. They are rounded
+  // half up and clamped to a sample component.
+  localparam int unsigned RoundWidth = 36;
+
+  typedef logic signed [RoundWidth-1:0] rdp_wide_t;
+
+  typedef struct packed {
+    logic                         clamped;
+    logic signed [SampleBits-1:0] value;
+  } rdp_rounded_t;
+
+  function automatic rdp_rounded_t round_product(input rdp_wide_t product);
+    rdp_wide_t    shifted;
+    rdp_rounded_t result;
+    shifted = (product + rdp_wide_t'(1 << 14)) >>> 15;
+    result.clamped = (shifted > rdp_wide_t'(32767)) || (shifted < rdp_wide_t'(-32768));
+    if (shifted > rdp_wide_t'(32767)) begin
+      result.value = 16'sh7fff;
+    end else if (shifted < rdp_wide_t'(-32768)) begin
+      result.value = 16'sh8000;
+    end else begin
+      result.value = shifted[SampleBits-1:0];
+    end
+    return result;
+  endfunction
+
   function automatic logic [LogWidth-1:0] size_log2(input logic [SizeWidth-1:0] size);
     logic [LogWidth-1:0] result;
     result = '0;

@@ -169,6 +169,12 @@ module ovf_rdp_window
     product_q_q    <= product_t'(sample_q[1].q) * product_t'({1'b0, coef});
   end
 
+  rdp_rounded_t rounded_i;
+  rdp_rounded_t rounded_q;
+
+  assign rounded_i = round_product(rdp_wide_t'(product_i_q));
+  assign rounded_q = round_product(rdp_wide_t'(product_q_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -178,12 +184,12 @@ module ovf_rdp_window
       sat_q   <= '0;
     end else begin
       valid_q <= {valid_q[1:0], take};
-      sat_q   <= valid_q[2] ? 2'(clamps(product_i_q)) + 2'(clamps(product_q_q)) : '0;
+      sat_q   <= valid_q[2] ? 2'(rounded_i.clamped) + 2'(rounded_q.clamped) : '0;
     end
   end
 
-  assign result.i = round(product_i_q);
-  assign result.q = round(product_q_q);
+  assign result.i = rounded_i.value;
+  assign result.q = rounded_q.value;
 
   ovf_fifo #(
     .T    (rdp_sample_t),
@@ -205,22 +211,6 @@ module ovf_rdp_window
   assign sat_o       = sat_q;
 
   // ROUNDING
-  function automatic logic signed [SampleBits-1:0] round(product_t value);
-    product_t shifted;
-    shifted = (value + product_t'(1 << 14)) >>> 15;
-    if (shifted > product_t'(32767)) begin
-      return 16'sh7fff;
-    end else if (shifted < product_t'(-32768)) begin
-      return 16'sh8000;
-    end
-    return shifted[SampleBits-1:0];
-  endfunction
-
-  function automatic logic clamps(product_t value);
-    product_t shifted;
-    shifted = (value + product_t'(1 << 14)) >>> 15;
-    return shifted > product_t'(32767) || shifted < product_t'(-32768);
-  endfunction
 
   // ASSERTIONS
 `ifndef SYNTHESIS
