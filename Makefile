@@ -19,7 +19,7 @@ TOP_odd   := ovf_build_odd
 all: lint elab test
 
 # LINT
-lint: lint-ucode lint-meas-gen $(addprefix lint-,$(BUILDS) $(CHECKS))
+lint: lint-ucode lint-meas-gen $(addprefix lint-,$(BUILDS) $(CHECKS)) lint-rdp
 
 lint-ucode:
 	$(PYTHON) scripts/ucode_asm.py --check
@@ -33,7 +33,7 @@ lint-%:
 	$(SLANG) -q -Werror --top $(TOP_$*) -f rtl/ovf_$*.f
 
 # ELABORATION: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS) $(CHECKS))
+elab: $(addprefix elab-,$(BUILDS) $(CHECKS)) elab-rdp
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -64,15 +64,24 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/gl/gl.mk
 
+# Range-Doppler engine
+include dv/rdp/rdp.mk
+include dv/rdp/axi/axi.mk
+include dv/rdp/fft/fft.mk
+include dv/rdp/cfar/cfar.mk
+include dv/rdp/tests/rdp_tests.mk
+
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack \
   test-gatetrack-sizes test-gate-match
+RDP_TESTS  := test-rdp-axi test-rdp-fft test-rdp-cfar test-rdp test-rdp-perf test-rdp-bound
 TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf test-ends \
 	test-buffers test-fairshare test-resets
 
 # The top-level tests start once the testbench builds exist, so that no two
 # of them build the same testbench at once.
 test:
-	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed odd,$(call tb_bin,$(b))) perf-tb
+	$(MAKE) $(UNIT_TESTS) $(foreach b,default min mixed odd,$(call tb_bin,$(b))) perf-tb rdp-tb
+	$(MAKE) $(RDP_TESTS)
 	$(MAKE) $(TOP_TESTS)
 	$(MAKE) test-bound
 

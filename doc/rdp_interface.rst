@@ -49,14 +49,15 @@ Field                Range                                 Default
 ``AxiIdWidth``       4                                     4
 ==================== ===================================== =========
 
-Three builds are shipped: 512/256 (the default), 256/64 and 1024/256.
+Three builds are shipped: 512/256 (the default), 256/64 and 1024/256, each
+with queue depths of 4 and 4.
 
 APB
 ---
 
 PREADY is always high, so every access completes in its access phase with no
 wait state. PSTRB and PPROT are ignored and every write is a full 32-bit
-write. PSLVERR is raised, and the access has no effect, for an address that
+write. Bits that a register does not define read as zero. PSLVERR is raised, and the access has no effect, for an address that
 is not in the register map, a write to a read-only register, and the cases
 listed with each register. A read that raises PSLVERR returns zero.
 
@@ -113,7 +114,8 @@ is reserved for every queued frame, the running frame and every completion
 waiting, so a push is accepted only while their sum is below
 ComplQueueDepth. A posted completion therefore always finds room.
 
-A write to ``COMPL_POP`` with the completion queue empty raises PSLVERR.
+A write to ``COMPL_POP`` with the completion queue empty raises PSLVERR, and
+a read of ``COMPL_POP`` returns zero.
 ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. When a
 completion is posted in the same cycle as a W1C write to ``IRQ_STATUS``, the
 bit of the new completion is set.
@@ -238,7 +240,7 @@ Word Bits     Meaning
 0    9:8      phase: 0 fetch and check, 1 range pass, 2 Doppler pass; for
               status OK the last pass that ran
 0    16       the detection list overflowed
-1    31:0     tag of the descriptor (0 if the fetch failed)
+1    31:0     tag of the descriptor (0 if it was not fetched or its fetch failed)
 2    31:0     detections found, including those past the capacity
 3    31:0     saturations in the range pass (window and FFT)
 4    31:0     saturations in the Doppler pass (window and FFT)

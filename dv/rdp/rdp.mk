@@ -11,9 +11,9 @@ RDP_LINT := $(addprefix lint-rdp-,$(RDP_BUILDS))
 RDP_ELAB := $(addprefix elab-rdp-,$(RDP_BUILDS))
 
 # Phony, so that the tracker's lint-% and elab-% rules never stand in
-.PHONY: lint-rdp elab-rdp $(RDP_LINT) $(RDP_ELAB)
+.PHONY: lint-rdp lint-rdp-twiddle elab-rdp $(RDP_LINT) $(RDP_ELAB)
 
-lint-rdp: $(RDP_LINT)
+lint-rdp: $(RDP_LINT) lint-rdp-twiddle
 elab-rdp: $(RDP_ELAB)
 
 $(RDP_LINT): lint-rdp-%:
@@ -24,3 +24,6 @@ $(RDP_LINT): lint-rdp-%:
 $(RDP_ELAB): elab-rdp-%:
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh $(RDP_TOP_$*) $(RDP_LIST_$*) $(BUILD)/elab/rdp_$*.log
+
+lint-rdp-twiddle:
+	$(PYTHON) scripts/rdp_twiddle.py --check
