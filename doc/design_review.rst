@@ -343,3 +343,80 @@ the grant, which is held for at most 8 cycles and charged to no client. For
 BIRTH: a BIRTH of the same or another client beside an UPDATE or BIRTH drain
 (no shared slot, engine first on the port, 17 drain cycles against a step of
 about 66 cycles), the record places, and a soft reset of the drained client.
+
+Review of the range-Doppler engine plan
+---------------------------------------
+
+The plan of the range-Doppler engine was given with the requirements to one
+reviewer who had no part in it, covering ordinary operation, limits, errors
+and mode changes, and the budgets, by reading and arithmetic only. The
+reviewer found that the stated frame fits its 1,150,000 cycles with about
+100,000 to spare and that the tile reads keep up at a mean latency of 40.
+The four faults below were fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - RD-1
+     - C = 16, A = 2, Doppler cube and power map written: a tile needs 0.75
+       write beats a cycle. After a run of WREADY-low cycles the manager has
+       issued the AW of the next Doppler-cube burst ahead of tile 0's last
+       power-map burst. W must carry the Doppler-cube beats first, they wait
+       for the FFT, the FFT waits for the row set, and the row set waits for
+       the power-map beats queued behind them. Nothing ends it but a soft
+       reset. A full record FIFO closes the same loop.
+     - high
+     - An AW is loaded only when all of its W beats are held in its
+       stream's FIFO, and the W beats of a loaded AW never wait on the
+       datapath. The bus budget counts the power map's 0.5/A beats a cycle.
+     - Assertion ``a_aw_beats_held`` of ``ovf_rdp_axi_wr``. ``make
+       test-rdp`` scene ``rd1`` (C = 16, A = 2, cube and map written, long
+       WREADY-low runs) on all three builds. ``make test-rdp-axi`` with
+       100 to 500 cycle WREADY-low runs and, on odd seeds, a memory that
+       holds AWREADY until WVALID.
+   * - RD-2
+     - A column walk over a tile of 8 CUT rows puts out (r0..r7, d) before
+       d+1, so with capacity 1 and detections at (3,9) and (4,2) it keeps
+       (4,2), not the raster-order (3,9). It also holds 2W+8 ring rows until
+       the tile's last column, so the next tile waits. At N = 256, C = 128,
+       R = 256, A = 2 the Doppler pass alone takes about 131,000 of its
+       164,000 cycles. The Doppler noise estimates, formed when a row enters
+       the ring, have nowhere to live until the range test reaches the row.
+     - high
+     - The CFAR walks the map in raster order, runs the Doppler window on
+       the CUT row as it walks it, keeps running column sums of both range
+       windows, and frees one ring row per CUT row. Frames of one to three
+       channels are bound by the CFAR, and the specification gives their
+       time.
+     - ``make test-rdp-cfar`` compares records in raster order with the
+       model and measures cycles per cell. ``make test-rdp`` scene
+       ``cfar_capacity`` (capacity 1 and 0) and the frame-time target of
+       ``make test-rdp-perf`` with the CFAR on.
+   * - RD-3
+     - Td = 16, 32 training cells summing to 639, threshold factor 3.0: a
+       shifted average gives 19 and a threshold of 57, float64 gives 19.97
+       and 59.9, so a cell of 58 is a detection in hardware only, 3% from
+       the threshold against the 0.1% allowance.
+     - medium
+     - Each test compares the whole training sum, ``x * n * 256 >= alpha *
+       S``. Only the noise estimate written in the record is shifted.
+     - ``make test-rdp-cfar``: every map is also decided by a float64 CFAR,
+       and any difference away from 0.1% of a threshold fails. Low-level
+       noise maps with every mode and training length are among the maps.
+   * - RD-4
+     - Ns = 1: every bin of a chirp's FFT holds the same value, so every cell
+       of a power-map column is equal and the range test passes every row or
+       none. At Ns = 2, N = 1,024 the main lobe spans about 512 bins and the
+       training cells sit on the target. The scene target cannot be met
+       there.
+     - medium
+     - The scene target holds for Ns at least N/2 and Nc at least C/2. The
+       small ends are checked bit for bit against the model.
+     - ``make test-rdp`` scene ``cfar_targets`` and the random frames, whose
+       sample and chirp counts go down to 1, against the model bit for bit.
