@@ -6,11 +6,12 @@ import sys
 
 PATH_COUNT = 20
 FLOP_RAM_BITS = 4096
+RDP_CELL_TARGET = 100000
 TOP = sys.argv[2] if len(sys.argv) > 2 else "ovf_top"
 
 # Units by module name. Common blocks count to the unit that instantiates
 # them, and the top level's own glue counts with the memories.
-UNITS = [
+TRACKER_UNITS = [
     ("host interface", ("ovf_apb_regs", "ovf_client_queue", "ovf_axi_")),
     ("frame control", ("ovf_frame_", "ovf_det_store")),
     ("scheduler", ("ovf_sched",)),
@@ -21,6 +22,18 @@ UNITS = [
     ("track manager", ("ovf_track_",)),
     ("memories and common", ("ovf_sram_", "RM_IHPSG13", "ovf_top")),
 ]
+RDP_UNITS = [
+    ("host interface", ("ovf_rdp_regs", "ovf_rdp_queue")),
+    ("AXI manager", ("ovf_rdp_axi",)),
+    ("sequencer", ("ovf_rdp_seq", "ovf_rdp_check", "ovf_rdp_addr")),
+    ("corner turn", ("ovf_rdp_tile",)),
+    ("window and FFT", ("ovf_rdp_window", "ovf_rdp_fft")),
+    ("integrator", ("ovf_rdp_integ",)),
+    ("CFAR", ("ovf_rdp_cfar", "ovf_rdp_records")),
+    ("memories and common", ("ovf_sram_", "RM_IHPSG13", "ovf_rdp_top")),
+]
+RDP = TOP.startswith("ovf_rdp")
+UNITS = RDP_UNITS if RDP else TRACKER_UNITS
 UNIT_NAMES = [name for name, _ in UNITS]
 MEMORIES = "memories and common"
 
@@ -80,6 +93,11 @@ for name, match in figures.items():
 print(f"{'macros':18s} {sum(macros.values())}")
 for name, count in sorted(macros.items()):
     print(f"  {count:4d} {name}")
+
+# Size target of the range-Doppler engine, in cells beside its macros
+if RDP:
+    logic_cells = int(figures["cells"].group(1)) - sum(macros.values())
+    print(f"{'logic_cells':18s} {logic_cells} (target under {RDP_CELL_TARGET})")
 
 # MODULES
 # Each module section lists its own cells by type, then its submodules.

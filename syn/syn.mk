@@ -11,7 +11,7 @@ SYN_ABS  := $(abspath $(SYN_WORK))
 SYN_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_ABS) OVF_SRC=$(SYN_ABS)/source OVF_TOP=$(SYN_TOP) OVF_LIST=$(SYN_LIST)
 
-.PHONY: synth synth-min
+.PHONY: synth synth-min synth-rdp
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(SYN_ABS)/source
@@ -28,3 +28,7 @@ synth:
 # Smallest build, for the gate-level checks
 synth-min:
 	$(MAKE) synth SYN_TOP=ovf_build_min SYN_LIST=rtl/ovf_min.f SYN_WORK=$(BUILD)/syn_min
+
+# Range-Doppler engine at its default build
+synth-rdp:
+	$(MAKE) synth SYN_TOP=ovf_rdp_top SYN_LIST=rtl/rdp/ovf_rdp.f SYN_WORK=$(BUILD)/syn_rdp

@@ -3,7 +3,7 @@ MUTANT_UNITS := fma meas engine unit frame gatetrack
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 300
 
-.PHONY: mutants mutants-prove $(addprefix mutants-,$(MUTANT_UNITS)) $(addprefix mutants-draw-,$(MUTANT_UNITS))
+.PHONY: mutants mutants-rdp mutants-prove $(addprefix mutants-,$(MUTANT_UNITS)) $(addprefix mutants-draw-,$(MUTANT_UNITS))
 
 # Every unit with rows in the table
 mutants:
@@ -21,3 +21,11 @@ $(addprefix mutants-draw-,$(MUTANT_UNITS)): mutants-draw-%:
 # Equivalence proof of one surviving row: make mutants-prove ID=m05
 mutants-prove:
 	$(PYTHON) dv/mutants/mutants.py prove --id $(ID) --jobs $(MUTANT_JOBS)
+
+# The range-Doppler engine's rows, in a table of their own
+RDP_MUTANT_UNITS := fft cfar axi seq host feed
+
+mutants-rdp:
+	$(PYTHON) dv/mutants/mutants.py run --block rdp $(addprefix --unit ,$(RDP_MUTANT_UNITS)) \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/mutants.py summary --block rdp $(addprefix --unit ,$(RDP_MUTANT_UNITS))
