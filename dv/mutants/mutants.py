@@ -19,6 +19,7 @@ BUILD_ROOT = pathlib.Path(os.environ.get("BUILD") or ROOT / "build").resolve()
 TABLE = ROOT / "dv/mutants/table.tsv"
 WORK = BUILD_ROOT / "mutants"
 PREFIX = "m"
+CORE = "rtl/ovf_core.f"
 COLUMNS = ["id", "unit", "class", "operator", "file", "line", "test", "old", "new", "disposition"]
 MAX_WAIVED = 2
 LIVE_ROWS = 30
@@ -149,9 +150,9 @@ RDP_UNIT_TESTS = {
 
 BLOCKS = {
     "tracker": {"table": "dv/mutants/table.tsv", "prefix": "m", "work": "mutants",
-                "units": UNIT_TESTS},
+                "core": "rtl/ovf_core.f", "units": UNIT_TESTS},
     "rdp": {"table": "dv/rdp/mutants/table.tsv", "prefix": "r", "work": "mutants-rdp",
-            "units": RDP_UNIT_TESTS},
+            "core": "rtl/rdp/ovf_rdp.f", "units": RDP_UNIT_TESTS},
 }
 
 # LINE CLASSES
@@ -532,9 +533,9 @@ def run_mutant(row, reference, timeout):
     return verdict, seconds
 
 
-def core_files(root, listing="rtl/ovf_core.f"):
+def core_files(root, listing=None):
     names = []
-    for text in (ROOT / listing).read_text().splitlines():
+    for text in (ROOT / (listing or CORE)).read_text().splitlines():
         text = text.split("#")[0].strip()
         if text.startswith("-f "):
             names += core_files(root, text[3:].strip())
@@ -558,6 +559,7 @@ def prove_equivalent(row, jobs=2):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     mutated = folder / row["file"]
+    mutated.parent.mkdir(parents=True, exist_ok=True)
     mutated.write_text("".join(lines))
     gold = core_files(ROOT)
     gate = [str(mutated) if name == str(ROOT / row["file"]) else name for name in gold]
@@ -637,7 +639,7 @@ def summary(units):
 
 
 def main():
-    global TABLE, WORK, PREFIX, UNIT_TESTS
+    global TABLE, WORK, PREFIX, UNIT_TESTS, CORE
     parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants.")
     parser.add_argument("action", choices=["draw", "run", "summary", "candidates", "prove", "stale"])
     parser.add_argument("--block", choices=sorted(BLOCKS), default="tracker")
@@ -650,6 +652,7 @@ def main():
     args = parser.parse_args()
     block = BLOCKS[args.block]
     TABLE, PREFIX, UNIT_TESTS = ROOT / block["table"], block["prefix"], block["units"]
+    CORE = block["core"]
     WORK = BUILD_ROOT / block["work"]
     if args.unit and set(args.unit) - set(UNIT_TESTS):
         sys.exit(f"units {sorted(set(args.unit) - set(UNIT_TESTS))} are not of block {args.block}")
