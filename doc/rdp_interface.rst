@@ -75,8 +75,8 @@ Offset       Name              Access Description
                                       [11:8] DescQueueDepth, [15:12] ComplQueueDepth
 0x008        ``CTRL``          RW     [0] soft reset, see Soft reset
 0x00C        ``STATUS``        RO     [0] busy, [1] soft reset in progress,
-                                      [11:8] descriptors queued, [15:12] completions
-                                      waiting
+                                      [11:8] descriptors queued behind the running
+                                      frame, [15:12] completions waiting
 0x010        ``WIN_BASE_LO``   RW     AXI window base, bits 31:0
 0x014        ``WIN_BASE_HI``   RW     [7:0] AXI window base, bits 39:32
 0x018        ``WIN_LIMIT_LO``  RW     AXI window limit, bits 31:0
@@ -474,8 +474,10 @@ empties the datapath, and posts a completion with status ABORTED for the
 running frame and then for each queued frame in queue order. Then the engine
 is idle and the soft reset ends. The registers, the window tables, the
 completions already waiting and the counters are kept. Pushes during a soft
-reset are refused. A soft reset while idle ends in a few cycles. A frame that is already ending after
-a bus error when the soft reset comes keeps its error status. Every
+reset are refused. A soft reset while idle ends in a few cycles. A frame between its last write
+response and its post is still running and ends ABORTED. A frame that is
+already ending after a bus error when the soft reset comes keeps its error
+status. Every
 register can be accessed in the first cycle after the soft reset ends.
 
 Hardware reset
@@ -525,4 +527,6 @@ the README.
   same map except for cells within 0.1% of a threshold.
 * Scenes: every point target whose processed SNR is 20 dB or more is detected
   within one bin of its true range and Doppler bins, with Ns at least N/2 and
-  Nc at least C/2.
+  Nc at least C/2. The processed SNR is that of one channel at the bin centre
+  after both windows and FFTs. Where a window's main lobe reaches past the
+  guard cells of an enabled test, the frame is checked bit for bit only.

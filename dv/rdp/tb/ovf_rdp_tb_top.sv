@@ -14,6 +14,7 @@ module ovf_rdp_tb_top
   // Register fields used by the bench itself
   localparam int unsigned StatusBusyBit = 0;
   localparam int unsigned StatusSoftResetBit = 1;
+  localparam int unsigned StatusQueuedLsb = 8;
   localparam int unsigned StatusWaitingLsb = 12;
   localparam logic [31:0] IrqAll = 32'h3;
 
@@ -238,20 +239,33 @@ module ovf_rdp_tb_top
 
   // BURST WATCH
   bit          watch_read;
+  bit          watch_overlap;  // any burst touching the range, not only one starting in it
   logic [39:0] watch_low;
   logic [39:0] watch_high;
   bit          watch_hit;
+  int unsigned writes_sent;
+  int unsigned writes_answered;
+
+  function automatic bit watched(input ovf_axi_ax_t ax);
+    logic [40:0] last_byte;
+    last_byte = 41'(ax.addr) + 41'((int'(ax.len) + 1) * AxiBeatBytes) - 41'd1;
+    if (watch_overlap) return ax.addr <= watch_high && last_byte >= 41'(watch_low);
+    return ax.addr >= watch_low && ax.addr <= watch_high;
+  endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (watch_read && axi_req.ar_valid && axi_rsp.ar_ready &&
-          axi_req.ar.addr >= watch_low && axi_req.ar.addr <= watch_high) begin
+    if (!rst_n) begin
+      writes_sent = 0;
+      writes_answered = 0;
+    end else begin
+      if (watch_read && axi_req.ar_valid && axi_rsp.ar_ready && watched(axi_req.ar)) begin
         watch_hit = 1'b1;
       end
-      if (!watch_read && axi_req.aw_valid && axi_rsp.aw_ready &&
-          axi_req.aw.addr >= watch_low && axi_req.aw.addr <= watch_high) begin
+      if (!watch_read && axi_req.aw_valid && axi_rsp.aw_ready && watched(axi_req.aw)) begin
         watch_hit = 1'b1;
       end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) writes_sent++;
+      if (axi_rsp.b_valid && axi_req.b_ready) writes_answered++;
     end
   end
 
@@ -557,7 +571,7 @@ module ovf_rdp_tb_top
         poll_status(StatusBusyBit, args[0], where);
       end
 
-      "watch_burst": begin
+      "watch_burst", "watch_cover": begin
         logic [63:0] low;
         logic [63:0] high;
         if (tokens.size() != 4 || !(tokens[1] inside {"rd", "wr"}) || !to_number(tokens[2], low) ||
@@ -566,6 +580,7 @@ module ovf_rdp_tb_top
           return;
         end
         watch_read = tokens[1] == "rd";
+        watch_overlap = name == "watch_cover";
         watch_low  = low[39:0];
         watch_high = high[39:0];
         watch_hit  = 1'b0;
@@ -598,6 +613,96 @@ module ovf_rdp_tb_top
         reg_write(RegCtrl, 32'h1, slverr);
         log_line($sformatf("SOFT_RESET %0d", cycle()));
         if (slverr) fail({where, ": CTRL write refused"});
+      end
+
+      // The write is timed from the clock edge before the last write response, so
+      // that its access phase falls in the first cycle after that response.
+      "soft_reset_after_b": begin
+        logic [31:0] unused_rdata;
+        if (!get_args(tokens, 1, 0, args)) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        u_apb.lock();
+        start = cycle();
+        forever begin
+          @(posedge clk);
+          #(ClockPeriod / 10);
+          if (writes_sent - writes_answered == 1 && axi_rsp.b_valid && axi_req.b_ready) break;
+          if (cycle() - start >= args[0]) begin
+            fail($sformatf("%s: no last write response within %0d cycles", where, args[0]));
+            break;
+          end
+        end
+        u_apb.transfer(1'b1, 32'(RegCtrl), 32'h1, StrbAll, ProtPrivileged, unused_rdata, slverr);
+        u_apb.unlock();
+        log_line($sformatf("SOFT_RESET %0d", cycle()));
+        if (slverr) fail({where, ": CTRL write refused"});
+      end
+
+      // Repeats the access back to back until the soft reset has ended: reads of
+      // STATUS until bit 1 reads 0, or pushes until one is accepted. The status
+      // form may push the given address right after, with no idle cycle.
+      "soft_reset_end": begin
+        logic        [63:0] limit;
+        logic        [63:0] addr;
+        logic        [31:0] refused_before;
+        logic        [31:0] refused_after;
+        int unsigned        refused_here;
+        bit                 is_push;
+        bit                 then_push;
+        if (!(tokens.size() inside {3, 4}) || !(tokens[1] inside {"status", "push"}) ||
+            !to_number(tokens[2], limit) || (tokens[1] == "push" && tokens.size() != 4) ||
+            (tokens.size() == 4 && !to_number(tokens[3], addr))) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        is_push = tokens[1] == "push";
+        then_push = !is_push && tokens.size() == 4;
+        reg_read(RegRefused, refused_before, slverr);
+        if (is_push || then_push) begin
+          reg_write(RegDescLo, addr[31:0], slverr);
+          if (slverr) fail({where, ": DESC_LO write refused"});
+        end
+
+        u_apb.lock();
+        start = cycle();
+        refused_here = 0;
+        forever begin
+          if (is_push) begin
+            u_apb.transfer(1'b1, 32'(RegDescHi), addr[63:32], StrbAll, ProtPrivileged, data, slverr);
+            if (!slverr) break;
+            refused_here++;
+          end else begin
+            u_apb.transfer(1'b0, 32'(RegStatus), '0, '0, ProtPrivileged, data, slverr);
+            if (slverr) fail({where, ": STATUS read refused"});
+            if (!data[StatusSoftResetBit]) begin
+              if (data[StatusBusyBit] || data[StatusQueuedLsb+:4] != '0) begin
+                fail($sformatf("%s: STATUS 0x%08x at the end of the soft reset, expected idle", where,
+                               data));
+              end
+              break;
+            end
+          end
+          if (cycle() - start >= limit) begin
+            fail($sformatf("%s: soft reset still in progress after %0d cycles", where, limit));
+            break;
+          end
+        end
+        log_line($sformatf("SOFT_RESET_END %0d %s %0d", cycle(), tokens[1], refused_here));
+        if (then_push) begin
+          u_apb.transfer(1'b1, 32'(RegDescHi), addr[63:32], StrbAll, ProtPrivileged, data, slverr);
+          if (slverr) fail($sformatf("%s: push of 0x%010x right after the soft reset refused", where,
+                                     addr[39:0]));
+        end
+        u_apb.unlock();
+        if (is_push || then_push) log_line($sformatf("PUSH %0d 0x%010x %0d", cycle(), addr[39:0], slverr));
+
+        reg_read(RegRefused, refused_after, slverr);
+        if (refused_after != refused_before + refused_here) begin
+          fail($sformatf("%s: REFUSED went from %0d to %0d over %0d refused pushes", where,
+                         refused_before, refused_after, refused_here));
+        end
       end
 
       "wait_soft_reset": begin
@@ -655,6 +760,9 @@ module ovf_rdp_tb_top
     completions = 0;
     watch_hit = 1'b0;
     watch_read = 1'b1;
+    watch_overlap = 1'b0;
+    writes_sent = 0;
+    writes_answered = 0;
     watch_low = '1;
     watch_high = '0;
 

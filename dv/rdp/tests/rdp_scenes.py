@@ -209,11 +209,14 @@ class Scene:
         self.mem.write(addr, rm.encode_desc(d, reserved))
         return addr
 
-    def push(self, d, expect="model", err=0, addr=None, reserved=0, **info):
-        """Write a descriptor and push it; expect is model, bus_error or aborted."""
+    def push(self, d, expect="model", err=0, addr=None, reserved=0, command=None, **info):
+        """Write a descriptor and push it; expect is model, bus_error or aborted.
+
+        command replaces the plain push, for commands that push the address themselves.
+        """
         if addr is None:
             addr = self.descriptor(d, reserved=reserved)
-        self.cmd(f"push 0x{addr:x}" + (" 1" if err else ""))
+        self.cmd(command.format(addr=addr) if command else f"push 0x{addr:x}" + (" 1" if err else ""))
         if not err:
             self.frames.append(dict(addr=addr, expect=expect, window=tuple(self.window),
                                     tables=(self.range_table.copy(), self.doppler_table.copy()),
@@ -896,3 +899,300 @@ def scene_window_wrap(build, seed):
         sync(scene)
     scene.finish()
     return scene
+
+
+# POINT TARGETS OVER THE SIZE RANGES
+TARGET_NOISE = 4000.0      # complex rms of the ADC noise
+TARGET_SNR_DB = 20.0       # processed SNR of every target
+TARGET_OUTPUT_RMS = 256.0  # noise rms the scale masks aim for after each FFT
+TARGET_ALPHA = 6 * 256
+
+
+def hamming(length):
+    if length == 1:
+        return np.array([0x8000], dtype=np.int64)
+    k = np.arange(length)
+    return np.round(32768 * (0.54 - 0.46 * np.cos(2 * np.pi * k / (length - 1)))).astype(np.int64)
+
+
+def load_windows(scene, ns, nc):
+    """Hamming windows over exactly Ns and Nc entries, loaded while the engine is idle."""
+    scene.cmd(f"wait_idle {scene.limit}")
+    for table, values, store in ((0, hamming(ns), scene.range_table), (1, hamming(nc), scene.doppler_table)):
+        store[:len(values)] = values
+        scene.write("COEF_ADDR", table << 16)
+        for value in values:
+            scene.write("COEF_DATA", int(value))
+
+
+def scale_for(sigma, window, size):
+    """Mask of the first FFT steps to scale so that noise of rms sigma ends near the aim."""
+    gain = sigma * np.sqrt(np.sum((window / 32768.0) ** 2))
+    steps = int(np.clip(np.ceil(np.log2(max(gain / TARGET_OUTPUT_RMS, 1.0))), 0, size.bit_length() - 1))
+    return (1 << steps) - 1, gain / 2 ** steps
+
+
+def target_frame(scene, n, ns, c, nc, a, r, count=3):
+    """A frame of point targets at the processed SNR, and the targets that must be found.
+
+    The Hamming main lobe reaches 2*M/Ns bins to each side. When it covers the
+    first training cell of an enabled test, the frame is checked bit for bit
+    only and no target is returned.
+    """
+    lobe_r, lobe_d = 2 * n / ns, 2 * c / nc
+    guard_d = min(rm.MAX_GUARD, int(np.ceil(lobe_d)))
+    train_d = max(t for t in (1, 2, 4, 8) if 2 * (guard_d + t) + 1 <= c)
+    guard_r = min(rm.MAX_GUARD, int(np.ceil(lobe_r)), (r - 3) // 2)
+    train_r = max(t for t in (1, 2, 4) if 2 * (guard_r + t) + 1 <= r)
+    clear = lobe_r <= guard_r + 0.5 and lobe_d <= guard_d + 0.5
+
+    w_r, w_d = hamming(ns) / 32768.0, hamming(nc) / 32768.0
+    range_scale, sigma_r = scale_for(TARGET_NOISE, hamming(ns), n)
+    doppler_scale, _ = scale_for(sigma_r, hamming(nc), c)
+    amplitude = (10 ** (TARGET_SNR_DB / 20) * TARGET_NOISE * np.sqrt(np.sum(w_r ** 2) * np.sum(w_d ** 2))
+                 / (np.sum(w_r) * np.sum(w_d)))
+
+    # targets kept out of each other's guard and training cells
+    reach_r, reach_d = guard_r + train_r + lobe_r + 1, guard_d + train_d + lobe_d + 1
+    targets = []
+    for _ in range(50):
+        t = (float(scene.rng.uniform(1, r - 2)), float(scene.rng.uniform(0, c)))
+        apart = all(abs(t[0] - u[0]) > reach_r or min(abs(t[1] - u[1]), c - abs(t[1] - u[1])) > reach_d
+                    for u in targets)
+        if apart:
+            targets.append(t)
+        if len(targets) == count:
+            break
+
+    capacity = min(r * c, 4096)
+    d = dict(n=n, ns=ns, c=c, nc=nc, channels=a, r_bins=r, range_pass=1, doppler_pass=1,
+             write_doppler_cube=1, write_power_map=1, cfar=1, range_scale=range_scale,
+             doppler_scale=doppler_scale, power_shift=0, doppler_test=1, range_test=1, peak_test=1,
+             doppler_mode=rm.CELL_AVERAGE, range_mode=rm.GREATEST_OF if train_r >= 4 else rm.CELL_AVERAGE,
+             doppler_guard=guard_d, doppler_train=train_d, range_guard=guard_r, range_train=train_r,
+             doppler_alpha=TARGET_ALPHA, range_alpha=TARGET_ALPHA, min_range=0, max_range=r - 1,
+             capacity=capacity, tag=int(scene.rng.integers(1, 1 << 32)))
+    d["adc_addr"], d["chirp_stride"], d["chan_stride"] = targets_adc(
+        scene, n, ns, c, nc, a, targets, 20 * np.log10(amplitude / TARGET_NOISE), noise=TARGET_NOISE)
+    d["range_cube_addr"] = scene.alloc(4 * n * c * a)
+    d["doppler_cube_addr"] = scene.alloc(4 * c * a * r)
+    d["power_map_addr"] = scene.alloc(4 * c * r)
+    d["det_list_addr"] = scene.alloc(16 * capacity)
+    return d, targets if clear else []
+
+
+def target_scene(name, build, seed, shapes):
+    """Every shape (N, C, A, R) with Ns at N/2 and N and Nc at C/2 and C."""
+    scene = Scene(name, build, seed)
+    scene.setup(tables="unit")
+    for n, c, a, r in shapes:
+        for ns, nc in ((n, c), (n // 2, c), (n, c // 2), (n // 2, c // 2)):
+            load_windows(scene, ns, nc)
+            d, targets = target_frame(scene, n, ns, c, nc, a, r)
+            scene.push(d, targets=targets)
+    scene.finish()
+    return scene
+
+
+def scene_targets_small(build, seed):
+    return target_scene("targets_small", build, seed, [(16, 16, 1, 8), (16, 16, 4, 16), (64, 32, 8, 64)])
+
+
+def scene_targets_large(build, seed):
+    cfg = BUILDS[build]
+    return target_scene("targets_large", build, seed, [(cfg["max_n"], 16, 1, 16), (cfg["max_n"], 16, 2, cfg["max_n"]),
+                                                       (32, cfg["max_c"], 2, 8)])
+
+
+# ONE SAMPLE OR ONE CHIRP
+def scene_rd4_ends(build, seed):
+    """Ns = 1 and Nc = 1, with records, against the model bit for bit."""
+    cfg = BUILDS[build]
+    scene = Scene("rd4_ends", build, seed)
+    scene.setup()
+    loose = dict(doppler_alpha=0x100, range_alpha=0x100, doppler_mode=rm.CELL_AVERAGE,
+                 range_mode=rm.CELL_AVERAGE)
+    specs = [dict(n=16, ns=1, c=16, nc=16, a=2, r=16),
+             dict(n=16, ns=1, c=16, nc=16, a=2, r=16, **loose),
+             dict(n=16, ns=16, c=16, nc=1, a=2, r=16),
+             dict(n=16, ns=16, c=16, nc=1, a=2, r=16, **loose),
+             dict(n=16, ns=1, c=16, nc=1, a=1, r=8, **loose),
+             dict(n=16, ns=1, c=16, nc=1, a=3, r=16, layout="interleaved"),
+             dict(n=cfg["max_n"], ns=1, c=16, nc=8, a=1, r=24, **loose),
+             dict(n=32, ns=17, c=cfg["max_c"], nc=1, a=3, r=32, **loose),
+             dict(n=32, ns=32, c=32, nc=1, a=2, r=16, passes="d", **loose),
+             dict(n=64, ns=1, c=16, nc=5, a=2, r=8, passes="r", cfar=False)]
+    for k, spec in enumerate(specs):
+        scene.push(scene.fields(**spec))
+        if k % 3 == 2:
+            sync(scene)
+    scene.finish()
+    return scene
+
+
+# BUS ERRORS AT THE ENDS OF EACH BUFFER
+def error_words(d, buffer, direction, records):
+    """Addresses of a word in the first, a middle and the last burst that a pass moves in a buffer."""
+    n, c, nc, a, r = d["n"], d["c"], d["nc"], d["channels"], d["r_bins"]
+    if buffer == "adc":
+        beats = (d["ns"] + 1) // 2
+
+        def adc(channel, chirp, beat):
+            return d["adc_addr"] + chirp * d["chirp_stride"] + channel * d["chan_stride"] + 8 * beat
+        return [adc(0, 0, 0), adc(a // 2, nc // 2, beats // 2), adc(a - 1, nc - 1, beats - 1)]
+    if buffer == "range_cube":
+        def cube(channel, chirp, index):
+            return d["range_cube_addr"] + 4 * ((channel * c + chirp) * n + index)
+        if direction == "wr":
+            return [cube(0, 0, 0), cube(a // 2, nc // 2, n // 2), cube(a - 1, nc - 1, n - 2)]
+        return [cube(0, 0, 0), cube(a // 2, nc // 2, 8 * (r // 16)), cube(a - 1, nc - 1, r - 2)]
+    first, length = {"doppler_cube": (d["doppler_cube_addr"], 4 * c * a * r),
+                     "power_map": (d["power_map_addr"], 4 * c * r),
+                     "det_list": (d["det_list_addr"], 16 * records)}[buffer]
+    return [first, first + length // 2 // 8 * 8, first + length - 8]
+
+
+def rerun(scene, d):
+    """The same frame on a copy of its input, with fresh output buffers."""
+    again = dict(d, tag=int(scene.rng.integers(1, 1 << 32)))
+    adc = {b: (first, length) for b, first, length in rm.buffer_extents(rm.decode_desc(rm.encode_desc(d)))}
+    first, length = adc[rm.BUFFER_ADC]
+    again["adc_addr"] = scene.alloc(length)
+    scene.mem.write(again["adc_addr"], scene.mem.read_bytes(first, length))
+    again["range_cube_addr"] = scene.alloc(4 * d["n"] * d["c"] * d["channels"])
+    again["doppler_cube_addr"] = scene.alloc(4 * d["c"] * d["channels"] * d["r_bins"])
+    again["power_map_addr"] = scene.alloc(4 * d["c"] * d["r_bins"])
+    again["det_list_addr"] = scene.alloc(16 * d["capacity"])
+    return again
+
+
+def error_ends_scene(name, build, seed, buffers):
+    """buffers: (buffer, direction); each with SLVERR and DECERR at its first, middle and last burst,
+    followed at once by the same frame on a copy of its input."""
+    scene = Scene(name, build, seed)
+    scene.setup()
+    for buffer, direction in buffers:
+        for position in range(3):
+            for resp in ("slverr", "decerr"):
+                d = scene.fields(n=32, ns=27, c=16, nc=12, a=3, r=24, doppler_test=0, range_test=0,
+                                 peak_test=0, capacity=24)
+                hit = error_words(d, buffer, direction, 24)[position]
+                scene.cmd(f"axi_error 0x{hit:x} 0x{hit + 7:x} {direction} {resp}")
+                status = rm.STATUS_READ_ERROR if direction == "rd" else rm.STATUS_WRITE_ERROR
+                scene.push(d, expect="bus_error", status=status, resp=2 if resp == "slverr" else 3,
+                           phase=phase_of(buffer, direction == "wr"))
+                scene.push(rerun(scene, d))
+                sync(scene)
+                scene.cmd("axi_error_clear")
+    scene.finish()
+    return scene
+
+
+def scene_error_ends_range(build, seed):
+    return error_ends_scene("error_ends_range", build, seed, [("adc", "rd"), ("range_cube", "wr")])
+
+
+def scene_error_ends_doppler(build, seed):
+    return error_ends_scene("error_ends_doppler", build, seed, [
+        ("range_cube", "rd"), ("doppler_cube", "wr"), ("power_map", "wr"), ("det_list", "wr")])
+
+
+# SOFT RESET IN EVERY PHASE
+def scene_soft_reset_phases(build, seed):
+    """Soft reset in the fetch, the range pass, the drain after it, the Doppler pass, the last
+    drain and between the last write response and the post, with two frames queued behind.
+    The access right after the end alternates between a STATUS read and a push."""
+    scene = Scene("soft_reset_phases", build, seed)
+    scene.setup()
+    n, c, nc, a, r = 64, 32, 32, 2, 32
+    cases = (("fetch", rm.PHASE_FETCH), ("range", rm.PHASE_RANGE), ("range_drain", rm.PHASE_RANGE),
+             ("doppler", rm.PHASE_DOPPLER), ("last_drain", rm.PHASE_DOPPLER), ("complete", rm.PHASE_DOPPLER))
+    for k, (where, phase) in enumerate(cases):
+        # every cell is a detection, so the last record is the frame's last write
+        running = scene.fields(n=n, ns=n, c=c, nc=nc, a=a, r=r, doppler_test=0, range_test=0,
+                               peak_test=0, capacity=r * c)
+        addr = scene.descriptor(running)
+        queued = [small_good(scene) for _ in range(2)]
+        cube = running["range_cube_addr"]
+        last_record = running["det_list_addr"] + 16 * r * c - 1
+        if where == "fetch":
+            scene.cmd(f"watch_burst rd 0x{addr:x} 0x{addr + 63:x}")
+        elif where == "range":
+            scene.cmd(f"watch_burst rd 0x{running['adc_addr']:x} 0x{running['adc_addr']:x}")
+        elif where == "range_drain":
+            last = cube + 4 * (((a - 1) * c + nc - 1) * n + n) - 1
+            scene.cmd(f"watch_cover wr 0x{last:x} 0x{last:x}")
+        elif where == "doppler":
+            middle = cube + 4 * ((1 * c + nc // 2) * n + r // 2)
+            scene.cmd(f"watch_cover rd 0x{middle:x} 0x{middle:x}")
+        else:
+            scene.cmd(f"watch_cover wr 0x{last_record:x} 0x{last_record:x}")
+        scene.push(running, expect="aborted", addr=addr, phase=phase, started=True)
+        for d in queued:
+            scene.push(d, expect="aborted", phase=rm.PHASE_FETCH, started=False)
+        scene.cmd(f"wait_watch {scene.limit}")
+        scene.cmd("soft_reset_after_b 10000" if where == "complete" else "soft_reset")
+        kind = ("status", "push")[k % 2]
+        scene.push(small_good(scene), command=f"soft_reset_end {kind} 100000 0x{{addr:x}}")
+        sync(scene)
+    scene.finish()
+    return scene
+
+
+# FULL QUEUES
+def scene_queues_full(build, seed):
+    """A full descriptor queue behind a running frame, then completions left unpopped until
+    the completion queue is full, then drained."""
+    cfg = BUILDS[build]
+    depth = cfg["compl_depth"]
+    scene = Scene("queues_full", build, seed)
+    scene.setup()
+    scene.cmd("collect 0")
+    refused = 0
+
+    # running frame and a full queue behind it
+    accepted = min(depth, cfg["desc_depth"] + 1)
+    scene.push(scene.fields(n=64, ns=64, c=32, nc=32, a=2, r=32))
+    for _ in range(accepted - 1):
+        scene.push(small_good(scene))
+    scene.read("STATUS", (accepted - 1) << 8 | 1, 0xFF03)
+    for _ in range(3):
+        scene.push(small_good(scene), err=1)
+        refused += 1
+    scene.read("REFUSED", refused)
+
+    # completions waiting up to the depth
+    scene.cmd(f"wait_idle {scene.limit}")
+    scene.read("STATUS", depth << 12, 0xFF0F)
+    scene.read("FRAMES", depth)
+    for _ in range(2):
+        scene.push(small_good(scene), err=1)
+        refused += 1
+    scene.read("REFUSED", refused)
+
+    # one pop makes room for one frame, whose completion fills the queue again
+    scene.cmd("pop_compl")
+    scene.push(small_good(scene))
+    scene.push(small_good(scene), err=1)
+    refused += 1
+    scene.cmd(f"wait_idle {scene.limit}")
+    scene.read("STATUS", depth << 12, 0xFF0F)
+    scene.push(small_good(scene), err=1)
+    refused += 1
+
+    # drain, then a frame as usual
+    scene.write("IRQ_STATUS", 3)
+    scene.cmd("collect 1")
+    scene.cmd("drain")
+    scene.read("STATUS", 0, 0xFF0F)
+    scene.read("REFUSED", refused)
+    scene.read("FRAMES", depth + 1)
+    scene.push(small_good(scene))
+    scene.finish()
+    return scene
+
+
+def scene_perf_cfar_bound(build, seed):
+    """A frame of one channel bound by the CFAR, R = N."""
+    cfg = BUILDS[build]
+    return perf_scene("perf_cfar_bound", build, seed, cfg["max_n"], cfg["max_c"], 1, cfg["max_n"])

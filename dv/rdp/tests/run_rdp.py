@@ -448,6 +448,13 @@ SCENE_GROUPS = {
         "random_frames": rs.scene_random_frames,
         "traffic_fast": rs.scene_traffic_fast,
         "traffic_slow": rs.scene_traffic_slow,
+        "targets_small": rs.scene_targets_small,
+        "targets_large": rs.scene_targets_large,
+        "rd4_ends": rs.scene_rd4_ends,
+        "error_ends_range": rs.scene_error_ends_range,
+        "error_ends_doppler": rs.scene_error_ends_doppler,
+        "soft_reset_phases": rs.scene_soft_reset_phases,
+        "queues_full": rs.scene_queues_full,
     },
     "perf": {
         "perf_main": rs.scene_perf_main,
@@ -455,6 +462,7 @@ SCENE_GROUPS = {
         "perf_large_n": rs.scene_perf_large_n,
         "perf_large_c": rs.scene_perf_large_c,
         "perf_large_nc": rs.scene_perf_large_nc,
+        "perf_cfar_bound": rs.scene_perf_cfar_bound,
     },
     "bound": {
         "bound": rs.scene_bound,
