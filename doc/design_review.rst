@@ -396,8 +396,10 @@ The four faults below were fixed in the plan before the RTL was written.
        time.
      - ``make test-rdp-cfar`` compares records in raster order with the
        model and measures cycles per cell. ``make test-rdp`` scene
-       ``cfar_capacity`` (capacity 1 and 0) and the frame-time target of
-       ``make test-rdp-perf`` with the CFAR on.
+       ``cfar_capacity`` (capacity 1 and 0). ``make test-rdp-perf``: the
+       frame-time target with the CFAR on (``perf_main``, A = 16, and the
+       A = 4 size ends) and the CFAR-bound frame at A = 1
+       (``perf_cfar_bound``) against the specification's figure.
    * - RD-3
      - Td = 16, 32 training cells summing to 639, threshold factor 3.0: a
        shifted average gives 19 and a threshold of 57, float64 gives 19.97
@@ -418,5 +420,8 @@ The four faults below were fixed in the plan before the RTL was written.
      - medium
      - The scene target holds for Ns at least N/2 and Nc at least C/2. The
        small ends are checked bit for bit against the model.
-     - ``make test-rdp`` scene ``cfar_targets`` and the random frames, whose
-       sample and chirp counts go down to 1, against the model bit for bit.
+     - ``make test-rdp`` scenes ``targets_small`` and ``targets_large``
+       (Ns at N/2 and N, Nc at C/2 and C, every target found within one
+       bin, frames whose main lobe reaches the training cells checked bit
+       for bit only) and ``rd4_ends`` (Ns = 1 and Nc = 1, records included,
+       bit for bit), on all three builds.
