@@ -3,10 +3,12 @@ MUTANT_UNITS := fma meas engine unit frame gatetrack
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 300
 
-.PHONY: mutants mutants-rdp mutants-prove $(addprefix mutants-,$(MUTANT_UNITS)) $(addprefix mutants-draw-,$(MUTANT_UNITS))
+.PHONY: mutants mutants-tracker mutants-rdp mutants-prove $(addprefix mutants-,$(MUTANT_UNITS)) $(addprefix mutants-draw-,$(MUTANT_UNITS))
 
-# Every unit with rows in the table
-mutants:
+# Every unit with rows in either table; the two blocks run side by side
+mutants: mutants-tracker mutants-rdp
+
+mutants-tracker:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 	$(PYTHON) dv/mutants/mutants.py summary
 

@@ -9,6 +9,11 @@ form, starts tentative tracks from the rest and manages them with M-of-N
 rules. The arithmetic is eight binary32 FMA lanes under a microsequencer. The
 block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 
+The repository also holds the first companion block of the same radar SoC,
+the range-Doppler engine, which is usable alone (see Range-Doppler engine
+below). The two blocks share only the bus types, the RAM wrappers, the FIFO
+and the arbiters, listed in `rtl/ovf_common.f`.
+
 ```
            APB4 subordinate                                 AXI4 manager (64-bit)
                  |                                                    ^
@@ -61,16 +66,18 @@ block is written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 
 | path | contents |
 |---|---|
-| `rtl/` | RTL, one module per file; `ovf_pkg.sv` holds the configuration struct and the shared types |
+| `rtl/` | RTL, one module per file; `ovf_pkg.sv` holds the tracker's configuration struct and shared types, `ovf_bus_pkg.sv` the bus types of both blocks |
+| `rtl/ovf_common.f` | file list of the RTL that both blocks use |
+| `rtl/rdp/` | the range-Doppler engine: RTL, file lists `ovf_rdp.f`, `ovf_rdp_small.f`, `ovf_rdp_large.f`, build wrappers, generated twiddle package |
 | `rtl/ovf_full.f`, `ovf_min.f`, `ovf_mixed.f` | file lists of the shipped builds (4/512/1,024, 1/64/256 and 4/64/256) |
 | `rtl/ovf_odd.f` | file list of a build that is only checked, not shipped (3/100/300), for counts that are not powers of two |
 | `rtl/ucode/` | microcode source; `scripts/ucode_asm.py` generates `rtl/ovf_ucode_rom.sv` |
-| `scripts/` | generators of the microcode ROM (`ucode_asm.py`) and of the measurement unit's table and micro-program packages (`meas_tables.py`, `meas_ucode.py`), each with a `--check` run in `make lint` |
-| `dv/` | unit testbenches, top-level testbench, reference model, scenarios, mutant table |
-| `doc/` | interface specification, unit notes, design review, known issues |
+| `scripts/` | generators of the microcode ROM (`ucode_asm.py`), of the measurement unit's table and micro-program packages (`meas_tables.py`, `meas_ucode.py`) and of the range-Doppler twiddle table (`rdp_twiddle.py`), each with a `--check` run in `make lint` |
+| `dv/` | unit testbenches, top-level testbench, reference model, scenarios, mutant table; `dv/rdp/` holds those of the range-Doppler engine |
+| `doc/` | interface specification, unit notes, design review, known issues; `rdp_interface.rst` and `rdp_design.rst` for the range-Doppler engine |
 | `formal/` | SymbiYosys proofs of the partition guard, the track manager's partition check, the scheduler bound, the client queues, the read steering and the association |
 | `syn/` | OpenROAD flow configuration for IHP SG13G2, the constraints of the full build (`ovf.sdc`) and of single units (`unit.sdc`), the macro power grid and the report scripts |
-| `sw/ovf_regs.h` | register map and memory formats for software |
+| `sw/ovf_regs.h`, `sw/ovf_rdp_regs.h` | register maps and memory formats for software |
 
 ## Build and test
 
@@ -82,12 +89,12 @@ and the `softfloatpy` package.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build and on the 3/100/300 check build, and the freshness checks of the three generated packages |
-| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on each shipped build and on the 3/100/300 check build, and the freshness checks of the three generated packages, then `lint-rdp` |
+| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net, then `elab-rdp` |
 | `make formal` | unbounded proofs of the partition guard, the track manager's partition check and port waits, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant (at two and at four clients), with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
-| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets`, with the expected failures listed in `dv/tests/known_failures.txt` |
+| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets`, with the expected failures listed in `dv/tests/known_failures.txt`, and the range-Doppler tests below |
 | `make coverage` | runs `make test`, then merges the line, branch and cover-point data of its runs and checks them against the test plan (`doc/test_plan.rst`) |
-| `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time |
+| `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time, and `mutants-rdp` |
 | `make steps` | the largest engine step of each kind in four top-level scenes against the specification's step budgets (outside CI) |
 | `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
 | `make synth-min` | the same for the smallest build (1 client, 64 tracks, 256 detections), whose netlist the gate-level checks read (outside CI) |
@@ -217,6 +224,93 @@ comparison was not repeated on this netlist. The harness
 is a small Icarus top that reads the top-level command files, because Icarus
 cannot parse the package's named assignment patterns. It uses the APB
 requester and the random draws of the AXI memory of the top-level testbench.
+
+## Range-Doppler engine
+
+The range-Doppler engine is the first companion block of the same radar SoC
+and is usable alone. Software places a frame of ADC samples and a frame
+descriptor in memory and pushes the descriptor's address. The engine runs a
+range pass (window and FFT over every chirp of every channel), a Doppler pass
+(window and FFT over the chirps of every range bin, read through a corner
+turn of 8-bin tiles), sums the power of the Doppler bins over the channels
+into a range-Doppler map, runs a two-axis CFAR detector over the map and
+writes the range cube, the Doppler cube, the power map and a detection list.
+A completion with saturation counts, the detection count and the frame's
+cycles is posted with an interrupt. It shares only the bus types, the RAM
+wrappers, the FIFO and the arbiters with the tracker (`rtl/ovf_common.f`).
+Its interface is specified in `doc/rdp_interface.rst` and its design in
+`doc/rdp_design.rst`.
+
+```
+          APB4                                             irq_o
+            |                                                ^
+   +--------v-------------------------------------------------+-----+
+   | ovf_rdp_regs: registers, window, coefficient port, interrupt   |
+   +--------+-------------------^---------------------------+-------+
+            | push              | completions               | window, soft reset
+   +--------v-------------------+---+                       |
+   | ovf_rdp_queue: descriptors,    |                       |
+   | completions, reservation       |                       |
+   +--------+-------------------^---+                       |
+            |                   | post                      |
+   +--------v-------------------+---------------------------v-------+
+   | ovf_rdp_seq: fetch, check, loop nests of both passes, drains,  |
+   | errors, soft reset, counters                                   |
+   +--------+-------------------------------------------------------+
+            | read and write segments
+   +--------v-------------------------------------------------------+
+   | ovf_rdp_axi: bursts, window check, read buffer, three write    |<==> AXI4
+   | streams that issue an AW only with all its beats held          |     64-bit
+   +--------+------------------^-------------^-------------^--------+
+            | read beats       | cubes       | power map   | records
+   +--------v-----+  +--------+-----+  +-----+---------+  +-+--------------+
+   | ovf_rdp_tile |->| ovf_rdp_     |->| ovf_rdp_integ |->| ovf_rdp_cfar,  |
+   | corner turn  |  | window, fft  |  | power, rows   |  | ovf_rdp_records|
+   +--------------+  +--------------+  +---------------+  +----------------+
+```
+
+### Features
+
+- Range FFT of 16 to 1,024 points and Doppler FFT of 16 to 256 points,
+  radix-2^2 single-path delay feedback with runtime size, a scale mask for
+  every radix-2 step, rounding and saturation fixed by the specification and
+  counted, one sample a cycle with no gap between vectors.
+- Windows from two coefficient tables loaded through the register page, zero
+  padding of samples past Ns and chirps past Nc, R range bins kept.
+- Range pass alone, Doppler pass alone on a range cube in memory, or both.
+- Power integration over 1 to 256 channels with saturation.
+- CFAR on the map in raster order: Doppler test (circular) and range test
+  (one-sided at the edges), each cell average, greatest-of or smallest-of
+  with guard 0 to 4 and training of 1 to 16 or 1 to 8 cells, decided on the
+  whole training sum; peak test; reported range limits; records with both
+  noise estimates, written up to a capacity with the full count and an
+  overflow flag.
+- Descriptor checks in a fixed order, every buffer checked against an AXI
+  window before any transfer and every burst checked again, bus errors and
+  soft reset with the frames behind them completed and the next frame clean.
+- Builds 512/256 (default, `rtl/rdp/ovf_rdp.f`), 256/64 and 1,024/256
+  (`ovf_rdp_small.f`, `ovf_rdp_large.f`), set by one configuration struct.
+
+### Build and test
+
+The range-Doppler engine runs under the same test command as the tracker.
+
+| target | what it does |
+|---|---|
+| `make lint-rdp` | Verilator `-Wall` and slang on the three builds, and the freshness check of the twiddle package (part of `make lint`) |
+| `make elab-rdp` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net (part of `make elab`) |
+| `make test-rdp-fft` | FFT unit testbench at the largest sizes 256, 512 and 1,024: every size, random and tone inputs, scale masks at both ends and random, saturation, stalls on both sides, drain and clear, bit for bit against the model and against float64 (part of `make test`) |
+| `make test-rdp-cfar` | CFAR unit testbench at the three builds: every mode, window ends, edges, peak test, limits, low-level noise maps, records bit for bit against the model and decisions against a float64 CFAR (part of `make test`) |
+| `make test-rdp-axi` | AXI manager unit testbench: segments, 4 KB cuts, read and write rates, long WREADY-low runs, a memory that holds AWREADY until WVALID, errors and stops (part of `make test`) |
+| `make test-rdp` | 27 top-level scenes on each of the three builds against the model, every output buffer and completion compared bit for bit, with AXI latency drawn from 20 to 60 cycles a burst and a 20% chance that a ready or valid is withheld, and a bus monitor (part of `make test`) |
+| `make test-rdp-perf` | the frame-time figures (part of `make test`) |
+| `make test-rdp-bound` | every completion of a mixed set of good, malformed, failing and aborted frames against the specification's completion bound (part of `make test`) |
+| `make mutants-rdp` | the 30 rows of `dv/rdp/mutants/table.tsv`, each against its unit test or the default build's scenes (`test-rdp-mutant`) (part of `make mutants`) |
+| `make synth-rdp` | synthesis of the default build and timing before placement (outside CI) |
+
+### Results
+
+RESULTS_TABLE
 
 ## Known issues
 
