@@ -28,14 +28,14 @@ module ovf_rdp_fft_twiddle
   typedef logic signed [ProductBits:0] total_t;
 
   // TABLE INDEX
-  // After a pair of blocks of 4*2^Log, quarter q of a block takes the
-  // exponent i*e_q with e = 0, 2, 1, 3 in steps of 1024/(4*2^Log) entries.
-  // After a first step over 2*2^Log, the lower half takes i in steps of
-  // 1024/(2*2^Log) entries.
-  logic [              Log-1:0] offset;
-  logic [                  1:0] quarter;
-  logic [              Log+1:0] exponent;
-  logic [TwiddleIndexWidth-1:0] table_index;
+  // The index counts steps of 1024/(4*2^Log) entries of W. After a pair of
+  // blocks of 4*2^Log, quarter q of a block takes the exponent i*e_q with
+  // e = 0, 2, 1, 3. After a first step over 2*2^Log, the lower half takes
+  // the exponent 2i.
+  logic [Log-1:0] offset;
+  logic [    1:0] quarter;
+  logic [Log+1:0] exponent;
+  logic [Log+1:0] table_index;
 
   assign offset  = index_i[Log-1:0];
   assign quarter = index_i[Log+1:Log];
@@ -52,8 +52,24 @@ module ovf_rdp_fft_twiddle
         default: exponent = '0;
       endcase
     end
-    table_index = first_step_i ? TwiddleIndexWidth'(exponent) << (9 - Log)
-                               : TwiddleIndexWidth'(exponent) << (8 - Log);
+    table_index = first_step_i ? exponent << 1 : exponent;
+  end
+
+  // STAGE TABLE
+  // Entry k is the quarter-wave cosine at k*256/2^Log, so the stage keeps
+  // only the 2^Log + 1 entries it reads.
+  localparam int unsigned Entries = (1 << Log) + 1;
+
+  typedef logic signed [TwiddleBits-1:0] cosine_t;
+
+  cosine_t         cosine     [Entries];
+  logic    [  1:0] quadrant;
+  logic    [Log:0] near_index;
+  logic    [Log:0] far_index;
+
+  for (genvar k = 0; k < Entries; k++) begin : g_entry
+    localparam cosine_t Value = quarter_cos(9'(k << (8 - Log)));
+    assign cosine[k] = Value;
   end
 
   // PIPELINE
@@ -62,7 +78,7 @@ module ovf_rdp_fft_twiddle
   rdp_sample_t                          data_q        [    2];
   logic         [        MaxFftLog-1:0] index_q       [Depth];
   logic         [            Depth-1:0] live_q;
-  logic         [TwiddleIndexWidth-1:0] table_index_q;
+  logic         [              Log+1:0] table_index_q;
   rdp_twiddle_t                         twiddle_q;
   product_t                             re_re_q;
   product_t                             im_im_q;
@@ -76,6 +92,10 @@ module ovf_rdp_fft_twiddle
   rdp_rounded_t real_part;
   rdp_rounded_t imag_part;
 
+  assign quadrant   = table_index_q[Log+1:Log];
+  assign near_index = {1'b0, table_index_q[Log-1:0]};
+  assign far_index  = (Log + 1)'(1 << Log) - near_index;
+
   assign real_total = total_t'(re_re_q) - total_t'(im_im_q);
   assign imag_total = total_t'(re_im_q) + total_t'(im_re_q);
   assign real_part  = round_product(rdp_wide_t'(real_total));
@@ -86,7 +106,7 @@ module ovf_rdp_fft_twiddle
       data_q[0]     <= data_i;
       table_index_q <= table_index;
       data_q[1]     <= data_q[0];
-      twiddle_q     <= twiddle(table_index_q);
+      twiddle_q     <= from_quarter(quadrant, cosine[near_index], cosine[far_index]);
       re_re_q       <= product_t'(data_q[1].i) * product_t'(twiddle_q.re);
       im_im_q       <= product_t'(data_q[1].q) * product_t'(twiddle_q.im);
       re_im_q       <= product_t'(data_q[1].i) * product_t'(twiddle_q.im);
@@ -134,7 +154,7 @@ module ovf_rdp_fft_twiddle
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_table_range :
-  assert property (advance_i |-> table_index < TwiddleIndexWidth'(768));
+  assert property (advance_i |-> table_index < (Log + 2)'(3 << Log));
   a_sat_clear :
   assert property (advance_i && !clear_i && !live_q[Depth-2] |=> sat_q == '0);
   initial begin

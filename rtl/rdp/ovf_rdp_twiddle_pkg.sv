@@ -10,7 +10,8 @@ package ovf_rdp_twiddle_pkg;
     logic signed [TwiddleBits-1:0] re;
   } rdp_twiddle_t;
 
-  // round(32768 cos(2 pi k / 1024)) for k = 0 to 256
+  // round(32768 cos(2 pi k / 1024)) for k = 0 to 256. Call it with constant
+  // indices only, since a signal index builds all 257 entries in logic.
   function automatic logic signed [TwiddleBits-1:0] quarter_cos(logic [8:0] index);
     case (index)
       9'd0: return 17'sd32768;
@@ -274,14 +275,13 @@ package ovf_rdp_twiddle_pkg;
     endcase
   endfunction
 
-  // W(k) from the quarter wave, equal to the full table entry by entry
-  function automatic rdp_twiddle_t twiddle(logic [TwiddleIndexWidth-1:0] index);
-    logic signed [TwiddleBits-1:0] near;
-    logic signed [TwiddleBits-1:0] far;
+  // W(k) in quadrant k / 256 from the cosines at k mod 256 and 256 - k mod 256,
+  // equal to the full table entry by entry
+  function automatic rdp_twiddle_t from_quarter(logic [1:0] quadrant,
+                                                logic signed [TwiddleBits-1:0] near,
+                                                logic signed [TwiddleBits-1:0] far);
     rdp_twiddle_t result;
-    near = quarter_cos({1'b0, index[7:0]});
-    far  = quarter_cos(9'd256 - {1'b0, index[7:0]});
-    case (index[9:8])
+    case (quadrant)
       2'd0: begin
         result.re = near;
         result.im = -far;
