@@ -3,6 +3,10 @@ module ovf_sram_1p #(
   parameter int unsigned Depth    = 256,
   parameter int unsigned Width    = 64,
   parameter bit          OutReg   = 1'b0,  // read data one cycle later, from flops
+  // Simulation keeps every array in flops and leaves this unread
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit          Macro    = 1'b0,  // a macro even at or below FlopBits
+  /* verilator lint_on UNUSEDPARAM */
   parameter int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                clk_i,
@@ -15,7 +19,7 @@ module ovf_sram_1p #(
 );
 
 `ifdef SYNTHESIS
-  localparam bit UseMacro = (Depth * Width > ovf_sram_pkg::FlopBits);
+  localparam bit UseMacro = Macro || (Depth * Width > ovf_sram_pkg::FlopBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif

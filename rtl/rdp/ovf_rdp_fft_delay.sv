@@ -2,7 +2,7 @@
 module ovf_rdp_fft_delay #(
   parameter int unsigned Length   = 4,
   parameter int unsigned Width    = 32,
-  parameter int unsigned RamFloor = 64   // shortest line kept in a RAM
+  parameter int unsigned RamFloor = 64   // shortest line kept in a RAM macro
 ) (
   input  logic             clk_i,
   // Assertions disable on the reset, which is not a synchronous use
@@ -19,6 +19,9 @@ module ovf_rdp_fft_delay #(
     // The read is issued two advances ahead of its use: one for the RAM and
     // one for the register that takes its data, so the read address runs two
     // entries ahead of the write address and never meets it.
+    // Lines of 64 and 128 samples stay at or below the flop limit of the RAM
+    // wrapper but cost more in flops than a 256-word macro, so every RAM line
+    // asks for a macro.
     localparam int unsigned AddrBits = $clog2(Length);
 
     logic [AddrBits-1:0] write_addr_q;
@@ -38,7 +41,8 @@ module ovf_rdp_fft_delay #(
 
     ovf_sram_2p #(
       .Depth(Length),
-      .Width(Width)
+      .Width(Width),
+      .Macro(1'b1)
     ) u_ram (
       .clk_i    (clk_i),
       .wr_en_i  (advance_i),

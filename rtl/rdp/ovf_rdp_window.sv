@@ -102,9 +102,13 @@ module ovf_rdp_window
   assign host_rd_range   = coef_rd_i && !coef_doppler_i && fits(coef_rd_index_i, SizeWidth'(RangeDepth));
   assign host_rd_doppler = coef_rd_i && coef_doppler_i && fits(coef_rd_index_i, SizeWidth'(DopplerDepth));
 
+  // Both tables ask for a macro, since a table of 256 coefficients sits at
+  // the flop limit of the RAM wrapper and takes about seven times the area of
+  // a macro in flops.
   ovf_sram_2p #(
     .Depth(RangeDepth),
-    .Width(CoefWidth)
+    .Width(CoefWidth),
+    .Macro(1'b1)
   ) u_range_table (
     .clk_i    (clk_i),
     .wr_en_i  (host_wr_range),
@@ -118,7 +122,8 @@ module ovf_rdp_window
 
   ovf_sram_2p #(
     .Depth(DopplerDepth),
-    .Width(CoefWidth)
+    .Width(CoefWidth),
+    .Macro(1'b1)
   ) u_doppler_table (
     .clk_i    (clk_i),
     .wr_en_i  (host_wr_doppler),
