@@ -200,3 +200,47 @@ Verification gaps
 * The shipped build wrappers ``ovf_build_min`` and ``ovf_build_mixed`` are
   linted and elaborated, while the top-level tests of those sizes build the
   testbench with the same configuration values through parameter overrides.
+
+Range-Doppler engine
+--------------------
+
+The engine's features are all in the RTL and every scene of ``make
+test-rdp`` passes on the three builds, with no listed failure. No data
+corruption or hang is known. Its closure work is not yet done: coverage of
+its RTL, its layout and the gate-level checks.
+
+* The engine misses the plan's size of under 100,000 cells beside its
+  macros. ``make synth-rdp`` of the default build (commit a73ee77) gives
+  235,036 cells beside 45 macros, after a first run at 285,030 that kept the
+  FFT's smaller delay lines and the Doppler window table in flops. The window
+  and FFT take 76,825 cells (about 49,400 of them in the four twiddle
+  multipliers), the CFAR 72,575, the sequencer 32,686 and the AXI manager
+  30,482, whose three write-stream FIFOs of 32 beats stay in flops. A
+  complex multiply of three real products instead of four would save about
+  9,000 cells with bit-identical results and is not made.
+* 33 of the 42 SRAM macros of the default build are half used or less: the
+  26 banks of the CFAR row ring (128 of 256 words each, one bank per ring
+  row), the two macros of the AXI read buffer (128 of 256 beats) and the
+  five of the CFAR column sums. Two ring rows a bank would halve the ring's
+  macros, with a bank schedule that is not yet designed.
+* A pass ends when the FFT has put out its last vector, every write segment
+  of the pass has been issued and answered, and every unit's idle flag has
+  held for four cycles. The idle flags are registered at different depths,
+  so the four cycles stand in for an exact count of what is in flight. For
+  every frame that writes a buffer the write responses already make the end
+  exact. Only a Doppler pass that writes nothing relies on the idle flags
+  alone.
+* PREADY, RREADY and BREADY follow ``rst_ni`` through no flop, so the paths
+  from the reset port to those outputs are not timed before placement
+  (``make synth-rdp`` reports them as unconstrained endpoints).
+* Before clock tree synthesis, hold at the slow corner with ideal clocks is
+  -0.896 ns on 2,618 endpoints, worst on the AXI read data that go from the
+  port straight to the read buffer macro. This is not part of the timing
+  before placement, and the fast corner was not checked.
+* On the shipped builds both queue depths are 4, so the completion
+  reservation refuses a push before the descriptor queue can fill. The
+  scene ``queues_full`` fills the descriptor queue to three frames behind
+  the running one.
+* The register access after a soft reset lands in the first or second cycle
+  after it ends, because the testbench sees the end through STATUS reads
+  over APB, which take two cycles each (scene ``soft_reset_phases``).
