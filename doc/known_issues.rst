@@ -218,10 +218,11 @@ its RTL, its layout and the gate-level checks.
   30,482, whose three write-stream FIFOs of 32 beats stay in flops. A
   complex multiply of three real products instead of four would save about
   9,000 cells with bit-identical results and is not made.
-* 33 of the 42 SRAM macros of the default build are half used or less: the
+* 35 of the 45 SRAM macros of the default build are half used or less: the
   26 banks of the CFAR row ring (128 of 256 words each, one bank per ring
-  row), the two macros of the AXI read buffer (128 of 256 beats) and the
-  five of the CFAR column sums. Two ring rows a bank would halve the ring's
+  row), the two macros of the AXI read buffer (128 of 256 beats), the five
+  of the CFAR column sums and the FFT delay lines of 64 and 128 samples,
+  which still take less area than the same lines in flops. Two ring rows a bank would halve the ring's
   macros, with a bank schedule that is not yet designed.
 * A pass ends when the FFT has put out its last vector, every write segment
   of the pass has been issued and answered, and every unit's idle flag has
