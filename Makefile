@@ -57,6 +57,7 @@ include dv/tests/ends.mk
 include dv/tests/buffers.mk
 include dv/tests/resets.mk
 include formal/formal.mk
+include formal/rdp.mk
 include syn/syn.mk
 include syn/pnr.mk
 include dv/perf/perf.mk

@@ -456,7 +456,9 @@ detection list full            records stop, counting goes on, overflow bit
 saturation                     counted, not an error
 ============================== ===================================================
 
-After a bus error or a burst refusal the engine issues no new burst. The W
+After a bus error or a burst refusal the engine issues no new burst. A burst
+that was already chosen may still start in the cycle after the error
+response, or after a soft reset begins, and none starts later. The W
 beats of bursts already issued are sent with WSTRB zero, the read beats in
 flight are accepted and dropped, every write response is awaited, and the
 datapath is emptied. Then the completion is posted and the next frame starts

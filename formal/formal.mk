@@ -7,7 +7,7 @@ FORMAL_PROOFS := guard sched queue rd assoc assoc4 track
 
 # Every proof is unbounded (k-induction or abc pdr). formal/prove.sh fails
 # on a timeout or an undecided engine.
-formal: $(addprefix prove-,$(FORMAL_PROOFS))
+formal: $(addprefix prove-,$(FORMAL_PROOFS)) formal-rdp
 	@echo "formal passed"
 
 $(addprefix prove-,$(FORMAL_PROOFS)): prove-%:
