@@ -305,6 +305,7 @@ The range-Doppler engine runs under the same test command as the tracker.
 | `make test-rdp` | 27 top-level scenes on each of the three builds against the model, every output buffer and completion compared bit for bit, with AXI latency drawn from 20 to 60 cycles a burst and a 20% chance that a ready or valid is withheld, and a bus monitor (part of `make test`) |
 | `make test-rdp-perf` | the frame-time figures (part of `make test`) |
 | `make test-rdp-bound` | every completion of a mixed set of good, malformed, failing and aborted frames against the specification's completion bound (part of `make test`) |
+| `make formal-rdp` | unbounded proofs of the AXI manager (bursts inside the window, at most 16 beats and within 4 KB, an AW only with all its W beats held, W order and WLAST, WSTRB zero only after an error or stop, outstanding counts, read buffer room reserved before each AR) and of the descriptor and completion queues (order, one completion a frame, reservation) (part of `make formal`) |
 | `make mutants-rdp` | the 30 rows of `dv/rdp/mutants/table.tsv`, each against its unit test or the default build's scenes (`test-rdp-mutant`) (part of `make mutants`) |
 | `make synth-rdp` | synthesis of the default build and timing before placement (outside CI) |
 
