@@ -177,6 +177,10 @@ module ovf_rdp_addr
                               && outer_count_i != '0 && beats_i != '0);
   a_aligned :
   assert property (seg_valid_o |-> seg_o.addr[2:0] == '0);
+  // The next segment follows a taken one with no gap unless a stop holds it
+  a_back_to_back :
+  assert property (fire && !(inner_end && middle_end && outer_end) && !stop_i && !clear_i
+                   |=> seg_valid_o);
 `endif
 
 endmodule

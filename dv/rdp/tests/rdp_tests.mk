@@ -54,4 +54,4 @@ test-rdp-bound: $(call rdp_bin,default)
 # The scenes of the default build alone, the test of the mutant rows whose
 # units have no testbench of their own
 test-rdp-mutant: $(call rdp_bin,default)
-	$(call rdp_run,default,test)
+	$(call rdp_run,default,test) --fail-fast

@@ -362,6 +362,8 @@ def main(argv):
     ap.add_argument("--out", required=True)
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--check-only", action="store_true", help="compare the logs of an earlier run")
+    ap.add_argument("--fail-fast", action="store_true",
+                    help="start no further scene after the first failure, as for mutant runs")
     ap.add_argument("names", nargs="*")
     args = ap.parse_args(argv)
 
@@ -387,16 +389,10 @@ def main(argv):
         (out / f"{name}.log").unlink(missing_ok=True)
         (out / f"{name}.dump").unlink(missing_ok=True)
         return name, run_sim(binary, cmd, out / f"{name}.log", scene.limit + 100_000, scene.seed)
-    if args.check_only:
-        timing = {name: (0, 0.0) for name, _, _ in made}
-    else:
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            timing = dict(pool.map(job, made))
-
     known = known_failures()
-    failed = xfailed = 0
-    for name, scene, _ in made:
-        rc, seconds = timing[name]
+    counts = {"PASS": 0, "XPASS": 0, "FAIL": 0, "XFAIL": 0}
+
+    def report(name, scene, rc, seconds):
         test = f"{args.build}/{name}"
         if (out / f"{name}.log").exists():
             problems, notes = check(out, name, scene, args.group)
@@ -415,13 +411,28 @@ def main(argv):
             word = "XFAIL"
         else:
             word = "FAIL"
-        failed += word == "FAIL"
-        xfailed += word == "XFAIL"
+        counts[word] += 1
         print(f"{word} {test}: {len(scene.frames)} frames, {seconds:.1f} s"
               + (f" (listed: {reason})" if listed else ""))
         for text in problems[:MAX_PROBLEMS]:
             print(f"  {text}")
-    print(f"test-rdp {args.build} {args.group}: {len(made) - failed - xfailed} passed, "
+        return word
+
+    if args.check_only:
+        for name, scene, _ in made:
+            report(name, scene, 0, 0.0)
+    else:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [(name, scene, pool.submit(job, (name, scene, cmd))) for name, scene, cmd in made]
+            for name, scene, future in futures:
+                if future.cancelled():
+                    continue
+                _, (rc, seconds) = future.result()
+                if report(name, scene, rc, seconds) == "FAIL" and args.fail_fast:
+                    for _, _, rest in futures:
+                        rest.cancel()
+    failed, xfailed = counts["FAIL"], counts["XFAIL"]
+    print(f"test-rdp {args.build} {args.group}: {counts['PASS'] + counts['XPASS']} passed, "
           f"{failed} failed, {xfailed} known failures")
     return 1 if failed else 0
 
