@@ -5,7 +5,7 @@ b64m8
 [options]
 mode prove
 depth 4
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla

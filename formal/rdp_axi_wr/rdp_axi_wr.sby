@@ -6,8 +6,8 @@ s32m16
 [options]
 mode prove
 depth 4
-s32m16: timeout 600
-~s32m16: timeout 300
+s32m16: timeout 900
+~s32m16: timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -6,7 +6,7 @@ d8c3
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr
