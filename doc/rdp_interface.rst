@@ -49,14 +49,15 @@ Field                Range                                 Default
 ``AxiIdWidth``       4                                     4
 ==================== ===================================== =========
 
-Three builds are shipped: 512/256 (the default), 256/64 and 1024/256.
+Three builds are shipped: 512/256 (the default), 256/64 and 1024/256, each
+with queue depths of 4 and 4.
 
 APB
 ---
 
 PREADY is always high, so every access completes in its access phase with no
 wait state. PSTRB and PPROT are ignored and every write is a full 32-bit
-write. PSLVERR is raised, and the access has no effect, for an address that
+write. Bits that a register does not define read as zero. PSLVERR is raised, and the access has no effect, for an address that
 is not in the register map, a write to a read-only register, and the cases
 listed with each register. A read that raises PSLVERR returns zero.
 
@@ -74,8 +75,8 @@ Offset       Name              Access Description
                                       [11:8] DescQueueDepth, [15:12] ComplQueueDepth
 0x008        ``CTRL``          RW     [0] soft reset, see Soft reset
 0x00C        ``STATUS``        RO     [0] busy, [1] soft reset in progress,
-                                      [11:8] descriptors queued, [15:12] completions
-                                      waiting
+                                      [11:8] descriptors queued behind the running
+                                      frame, [15:12] completions waiting
 0x010        ``WIN_BASE_LO``   RW     AXI window base, bits 31:0
 0x014        ``WIN_BASE_HI``   RW     [7:0] AXI window base, bits 39:32
 0x018        ``WIN_LIMIT_LO``  RW     AXI window limit, bits 31:0
@@ -99,9 +100,9 @@ Offset       Name              Access Description
 
 The engine is busy (``STATUS[0]``) from a push that is accepted until the
 completion of the last queued or running frame is posted. While it is busy,
-writes to the four window registers and any access to ``COEF_DATA`` raise
-PSLVERR, so a frame always runs with the window and tables that were in place
-at its push. A write to ``COEF_DATA`` at an index at or past the table's size
+writes to the four window registers and to ``COEF_ADDR`` and any access to
+``COEF_DATA`` raise PSLVERR, so a frame always runs with the window and tables
+that were in place at its push. A write to ``COEF_DATA`` at an index at or past the table's size
 (MaxRangeFft for the range table, MaxDopplerFft for the Doppler table) is
 ignored, and a read there returns zero. Both still step the index.
 
@@ -113,7 +114,8 @@ is reserved for every queued frame, the running frame and every completion
 waiting, so a push is accepted only while their sum is below
 ComplQueueDepth. A posted completion therefore always finds room.
 
-A write to ``COMPL_POP`` with the completion queue empty raises PSLVERR.
+A write to ``COMPL_POP`` with the completion queue empty raises PSLVERR, and
+a read of ``COMPL_POP`` returns zero.
 ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. When a
 completion is posted in the same cycle as a W1C write to ``IRQ_STATUS``, the
 bit of the new completion is set.
@@ -173,7 +175,11 @@ Check
 Every field is copied at fetch and checked before any other transfer. The
 first failing check in this order ends the frame with status MALFORMED and
 its number as the detail. Checks of a pass, a test or the CFAR apply only when
-it is enabled.
+it is enabled, and a CFAR test counts as enabled only when ``cfar`` is set.
+Check 8 covers ``adc_addr`` and both strides with the range pass,
+``range_cube_addr`` always, ``doppler_cube_addr`` and ``power_map_addr`` with
+the Doppler pass and their write bits, and ``det_list_addr`` with ``cfar``
+and a capacity above 0.
 
 == ================== ===========================================================
 #  Name               Fails when
@@ -231,9 +237,10 @@ Word Bits     Meaning
               5 ABORTED
 0    7:4      detail: check number for MALFORMED, buffer number for WINDOW, the
               AXI response (2 SLVERR, 3 DECERR) for a bus error, 0 otherwise
-0    9:8      phase: 0 fetch and check, 1 range pass, 2 Doppler pass
+0    9:8      phase: 0 fetch and check, 1 range pass, 2 Doppler pass; for
+              status OK the last pass that ran
 0    16       the detection list overflowed
-1    31:0     tag of the descriptor (0 if the fetch failed)
+1    31:0     tag of the descriptor (0 if it was not fetched or its fetch failed)
 2    31:0     detections found, including those past the capacity
 3    31:0     saturations in the range pass (window and FFT)
 4    31:0     saturations in the Doppler pass (window and FFT)
@@ -279,7 +286,9 @@ Word Bits    Field
 0    15:0    range bin r
 0    23:16   Doppler bin d
 0    28:24   flags: [24] Doppler test on, [25] range test on, [26] peak test on,
-             [27] range test used the lower side only, [28] the upper side only
+             copied from the descriptor, [27] the range test used the lower side
+             only, [28] the upper side only, both 0 with the range test off
+0    31:29   zero
 0    63:32   power of the cell
 1    31:0    Doppler noise estimate (0 with the Doppler test off)
 1    63:32   range noise estimate (0 with the range test off)
@@ -310,8 +319,9 @@ FFT
 Let the vector x have M = N (or C) entries, m = log2 M, and radix-2 steps
 s = 0 .. m-1 in order. The scale mask bit s of the pass (``range_scale`` or
 ``doppler_scale``) controls step s. A butterfly output v is computed exactly
-(17 bits) and becomes ``(v + 1) >> 1`` if the step is scaled, else
-``sat16(v)``.
+(17 bits) and becomes ``sat16((v + 1) >> 1)`` if the step is scaled, else
+``sat16(v)``. The scaled form clamps only for a difference of 65,535, which
+needs a component of -32,768.
 
 Twiddles come from a table of MaxFft = 1024 entries:
 ``W(k) = (round(32768 cos(2 pi k/1024)), round(-32768 sin(2 pi k/1024)))``,
@@ -446,7 +456,9 @@ detection list full            records stop, counting goes on, overflow bit
 saturation                     counted, not an error
 ============================== ===================================================
 
-After a bus error or a burst refusal the engine issues no new burst. The W
+After a bus error or a burst refusal the engine issues no new burst. A burst
+that was already chosen may still start in the cycle after the error
+response, or after a soft reset begins, and none starts later. The W
 beats of bursts already issued are sent with WSTRB zero, the read beats in
 flight are accepted and dropped, every write response is awaited, and the
 datapath is emptied. Then the completion is posted and the next frame starts
@@ -464,7 +476,10 @@ empties the datapath, and posts a completion with status ABORTED for the
 running frame and then for each queued frame in queue order. Then the engine
 is idle and the soft reset ends. The registers, the window tables, the
 completions already waiting and the counters are kept. Pushes during a soft
-reset are refused. A soft reset while idle ends in a few cycles. Every
+reset are refused. A soft reset while idle ends in a few cycles. A frame between its last write
+response and its post is still running and ends ABORTED. A frame that is
+already ending after a bus error when the soft reset comes keeps its error
+status. Every
 register can be accessed in the first cycle after the soft reset ends.
 
 Hardware reset
@@ -508,9 +523,12 @@ the README.
   ``1.1*(N*C*A + R*C*A) + 2*R*C + 20,000`` cycles.
 * Accuracy: with every FFT step scaled, each output component is within
   1.5 LSB rms and 6 LSB peak over a vector of a float64 FFT of the same
-  windowed input divided by M, at every FFT size, for full-scale and
-  low-level inputs. The CFAR detections equal those of a float64 CFAR on the
+  windowed input divided by M, at every FFT size, for full-scale inputs
+  (complex magnitude up to 32,767) and low-level
+  inputs. The CFAR detections equal those of a float64 CFAR on the
   same map except for cells within 0.1% of a threshold.
 * Scenes: every point target whose processed SNR is 20 dB or more is detected
   within one bin of its true range and Doppler bins, with Ns at least N/2 and
-  Nc at least C/2.
+  Nc at least C/2. The processed SNR is that of one channel at the bin centre
+  after both windows and FFTs. Where a window's main lobe reaches past the
+  guard cells of an enabled test, the frame is checked bit for bit only.

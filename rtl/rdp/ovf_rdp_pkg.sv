@@ -22,9 +22,7 @@ package ovf_rdp_pkg;
 
   // Upper ends of the configuration ranges. Formats and internal structs are
   // sized for these so that one set of types serves every build.
-  localparam int unsigned MaxFft         = 1024;
   localparam int unsigned MaxFftLog      = 10;
-  localparam int unsigned MaxChirps      = 256;
   localparam int unsigned MaxChirpsLog   = 8;
   localparam int unsigned MaxChannels    = 256;
   localparam int unsigned MinFft         = 16;
@@ -39,7 +37,6 @@ package ovf_rdp_pkg;
   localparam int unsigned SizeWidth      = 11;     // N, Ns, R: 0 to 1024
   localparam int unsigned ChirpWidth     = 9;      // C, Nc, A: 0 to 256
   localparam int unsigned LogWidth       = 4;      // log2 of an FFT size
-  localparam int unsigned RangeBinWidth  = 10;     // range bin index
   localparam int unsigned DopplerBinWidth = 8;     // Doppler bin index
   localparam int unsigned SegBeatWidth   = 16;     // beats of one segment
   localparam int unsigned CountWidth     = 32;
@@ -311,6 +308,33 @@ package ovf_rdp_pkg;
     logic [SizeWidth-1:0]    samples;       // Ns or Nc real samples a vector
     logic [MaxFftLog-1:0]    scale;         // bit s scales radix-2 step s
   } rdp_pass_cfg_t;
+
+  // PRODUCT ROUNDING
+  // Window and twiddle products carry 15 fraction bits. They are rounded
+  // half up and clamped to a sample component.
+  localparam int unsigned RoundWidth = 36;
+
+  typedef logic signed [RoundWidth-1:0] rdp_wide_t;
+
+  typedef struct packed {
+    logic                         clamped;
+    logic signed [SampleBits-1:0] value;
+  } rdp_rounded_t;
+
+  function automatic rdp_rounded_t round_product(input rdp_wide_t product);
+    rdp_wide_t    shifted;
+    rdp_rounded_t result;
+    shifted = (product + rdp_wide_t'(1 << 14)) >>> 15;
+    result.clamped = (shifted > rdp_wide_t'(32767)) || (shifted < rdp_wide_t'(-32768));
+    if (shifted > rdp_wide_t'(32767)) begin
+      result.value = 16'sh7fff;
+    end else if (shifted < rdp_wide_t'(-32768)) begin
+      result.value = 16'sh8000;
+    end else begin
+      result.value = shifted[SampleBits-1:0];
+    end
+    return result;
+  endfunction
 
   function automatic logic [LogWidth-1:0] size_log2(input logic [SizeWidth-1:0] size);
     logic [LogWidth-1:0] result;
