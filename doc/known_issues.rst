@@ -23,61 +23,48 @@ Layout
 ``make pnr`` passes on ``ovf_sched`` only. The other four units were laid
 out at least twice each, and none reached the end of the flow before the
 release was cut, so each is a listed miss with the best figure of its runs.
-The lane and the partition guard were laid out from the RTL of this release.
-The matching unit and the track manager were laid out before the birth
-search's count register and the shared SRAM tiling modules were added. Unless
-a stage is named, the slacks are the corner timing of the last finished
-stage with parasitics estimated from placement, worst setup and hold slack in
-ns at the slow and fast corners.
+Unless a stage is named, the slacks are the corner timing of the last
+finished stage with parasitics estimated from global route or placement,
+worst setup and hold slack in ns at the slow and fast corners.
 
-* ``ovf_lane``, fourth run, with the committed constraints in every stage:
-  global route finished with slow setup +0.799, slow hold +0.770, fast setup
-  +4.593 and fast hold +0.200, no failing endpoint, 24,652 instances of which
-  3,372 are hold buffers, and the run was stopped in detailed route. The
-  third run reached global route with similar figures and was stopped in the
-  second iteration of detailed route (19,357 violations after the first),
-  after about three hours. The first run failed in the incremental global
-  route (GRT-0116), the second failed the bus read path through the unit by
-  -0.64 ns.
-* ``ovf_part_guard``, fourth run, with the committed constraints in every
-  stage: global route finished with slow setup +0.422, slow hold +0.473,
-  fast setup +1.729 and fast hold +0.049, 13,996 instances of which 625 are
-  hold buffers, and the run was stopped in detailed route. The third run
-  reached global route with similar figures. The second run failed in clock
-  tree synthesis, because hold repair to the 0.2 ns margin of
-  ``syn/config.mk`` reached the flow's limit of delay cells (2,409, +21.9%
-  area) on the inputs that go straight into flops. This unit now repairs to
-  0.05 ns.
-* ``ovf_gate_match``, second run, with the registered free-slot search:
+* ``ovf_lane``, fifth run, from the tracker RTL and constraints of commit
+  0a6f97e (port delays counted from a clock pin of the unit's own tree, pins
+  on two layers of each edge): global route finished with slow setup
+  +0.502, slow hold +0.711, fast setup +4.498 and fast hold +0.200, no
+  failing endpoint, 24,226 instances of which 2,999 are hold buffers. Detailed
+  route was at 60% of its first iteration with 8,015 violations after 54
+  minutes when the release was cut. The fourth run, with ports timed from
+  the ideal clock edge, had +0.799, +0.770, +4.593 and +0.200 after global
+  route with 3,372 hold buffers, and was also stopped in detailed route. The
+  first run failed in the incremental global route (GRT-0116), the second
+  failed the bus read path through the unit by -0.64 ns.
+* ``ovf_part_guard``, fifth run, same constraints, with hold repaired to
+  the common 0.2 ns margin again: global route finished with slow setup
+  +0.271, slow hold +0.687, fast setup +1.510 and fast hold +0.199, 14,039
+  instances of which 1,975 are hold buffers. Detailed route was at 80% of
+  its first iteration with 10,426 violations after an hour when the release
+  was cut. The fourth run repaired to 0.05 ns (625 hold buffers, fast hold
+  +0.049). The second run failed in clock tree synthesis, because hold
+  repair to 0.2 ns reached the flow's limit of delay cells with ports timed
+  from the ideal clock edge.
+* ``ovf_gate_match``, second run, before this release's free-slot search:
   after clock tree synthesis slow setup -1.015 (total -18.4), slow hold
   -0.959 (total -20.8), fast setup +3.952 and fast hold -0.783 (total
-  -91.6), 82,753 instances. Hold repair stopped at 926 delay cells with
-  -1.25 ns left at ``g_held[3].u_birth/valid_o``. The worst setup path runs
-  from ``slot_reset_slot_i`` through the free-slot encoder, lengthened by
-  three of those delay cells. The first run (older RTL) had -5.45 ns on the
-  search to ``list_slot_o``.
-* ``ovf_track_mgr``, second run, with the track read data registered behind
-  the macros: setup repair in clock tree synthesis ended at -0.159 ns on
-  ``slot_valid_o[36]`` (from -1.818 ns on ``rdata_o``), and hold repair
-  started from -2.696 ns on the inputs of ``u_finish`` and had not finished
-  when the run was stopped. The first run failed global route on congestion
-  between the output buffer macros (overflow 13,513).
-* Hold at a unit input is checked against a launch from the ideal clock
-  edge (``syn/unit.sdc``), while the capturing flops sit behind the unit's
-  own clock tree, about 0.4 ns deep in the scheduler and about 1.5 ns in the
-  matching unit at the slow corner. In the block both ends hang on one
-  tree. The flow pads every such input (3,372 delay cells in ``ovf_lane``)
-  and cannot pad the large units enough. A virtual port clock with a tree
-  latency was tried in the third runs and does not hold, because the flow
-  writes the constraints after clock tree synthesis without a virtual
-  clock's latency. Those runs still repaired with 0.20 ns of port latency in
-  clock tree synthesis, and the fourth runs above used the committed
-  constraints throughout. Counting port delays from a clock pin of the
-  unit's own tree (``-reference_pin``) is the next thing to try.
+  -91.6), 82,753 instances. The worst setup path ran from
+  ``slot_reset_slot_i`` through the free-slot encoder. The search is now
+  registered per group of 32 with the group picked from flops, and the
+  unit may be laid out at fewer tracks from the same configuration, but it
+  was not laid out again.
+* ``ovf_track_mgr``, second run: setup repair in clock tree synthesis ended
+  at -0.159 ns on ``slot_valid_o[36]``, and hold repair started from -2.696
+  ns and had not finished when the run was stopped. The first run failed
+  global route on congestion between the output buffer macros (overflow
+  13,513). The macros are now placed by ``syn/track_mgr_macros.tcl`` in a
+  core sized around them, which was not laid out again.
 * Detailed route is the long stage here: 68 minutes for the 6,713 cells of
-  ``ovf_sched`` (the whole run 98 minutes) and more than two hours,
-  unfinished, for ``ovf_lane``, on a machine shared with synthesis and
-  simulation.
+  ``ovf_sched`` and more than an hour, unfinished, for the first iteration
+  of ``ovf_lane`` and ``ovf_part_guard``, on a machine shared with
+  synthesis and simulation.
 
 Weaknesses
 ----------

@@ -103,12 +103,15 @@ and the `softfloatpy` package.
 
 ## Release status
 
-This is release 1.0. Every feature is in the RTL, every top-level suite
-passes with the one expected failure listed in the known issues, and no data
-corruption or hang is known. Layout closes on the scheduler only. The lane,
-partition guard, matching unit and track manager are released as misses of
-`make pnr` with the best figure of their runs (see Layout below), and the
-whole block is synthesized and timed before placement only.
+Release 1.0 of the tracker waits on layout. Every feature is in the RTL,
+every top-level suite passes with the one expected failure listed in the
+known issues, and no data corruption or hang is known, but `make pnr`
+closes on `ovf_sched` only. The lane and the partition guard reach
+detailed route with positive setup and hold slack at both corners after
+global route, and the matching unit and the track manager have not yet
+finished a run (see Layout below). The range-Doppler engine is feature
+complete and tested at its top level, with its coverage, layout and
+gate-level checks still to come (see its own section).
 
 ## Results
 
@@ -170,7 +173,10 @@ cycle behaviour and pass the same tests. Nor was the one mark RAM for both
 buffers of a client, which takes the range marks from 64 to 32 macros of
 1P 64x64 (70 macros in all, counted by Yosys on the full build read with
 `SYNTHESIS` defined). Its mark writes wait a cycle behind a GATE mark read,
-and the GATE steps are unchanged.
+and the GATE steps are unchanged. The matching unit's free-slot search,
+now registered per group of 32 with the group picked from flops, was not
+synthesized at full size either. Full-size synthesis and `make gl` were not
+rerun on the final RTL.
 
 | unit | cells |
 |---|---|
@@ -188,22 +194,29 @@ and the GATE steps are unchanged.
 
 `make pnr` passes on `ovf_sched`: every net routed, no router DRC
 violation and positive setup and hold slack at the slow and fast corners
-(`syn/pnr_report.py` on the run of `pnr-sched`). The other four units were
-stopped before the end of the flow when the release was cut. The lane and
-the partition guard were laid out from the RTL of this release, the
-matching unit and the track manager from the RTL before the birth search's
-count register and the shared SRAM tiling modules. The table gives the stage each run
+(`syn/pnr_report.py` on the run of `pnr-sched`). The other four units have
+not finished the flow. The lane and the partition guard were laid out a
+fifth time from the tracker RTL and constraints of commit 0a6f97e, with the
+unit ports timed from a clock pin of the unit's own tree, pins on two
+layers of each edge and the guard's hold repaired to the common 0.2 ns
+margin. Both were still in the first iteration of detailed route after an
+hour (the lane at 60% with 8,015 violations, the guard at 80% with 10,426)
+when this release was cut. The matching unit and the track manager were
+laid out from the RTL before the birth search's count register and the
+shared SRAM tiling modules, and were not laid out again after their
+changes of this release (the registered free-slot search and a macro
+placement file for the track manager). The table gives the stage each run
 reached and its corner timing, worst slack and total negative slack in ns,
 from the routed database for `ovf_sched` and with parasitics estimated from
-placement for the others (`syn/pnr_sta.tcl` and the same commands on the
-last finished stage). Each run is at least the unit's second, and the
-known issues give the earlier runs and what each unit needs next.
+global route or placement for the others (`syn/pnr_sta.tcl` and the same
+commands on the last finished stage). The known issues give the earlier
+runs and what each unit needs next.
 
 | unit | stage reached | cells | slow setup | slow hold | fast setup | fast hold |
 |---|---|---|---|---|---|---|
 | `ovf_sched` | finished: 6,900 nets routed, 0 DRC, 45.5% utilization | 6,713 | +0.101 / 0 | +0.662 / 0 | +1.378 / 0 | +0.143 / 0 |
-| `ovf_lane` | global route, stopped in detailed route | 24,652 | +0.799 / 0 | +0.770 / 0 | +4.593 / 0 | +0.200 / 0 |
-| `ovf_part_guard` | global route, stopped in detailed route | 13,996 | +0.422 / 0 | +0.473 / 0 | +1.729 / 0 | +0.049 / 0 |
+| `ovf_lane` | global route, stopped in detailed route (2,999 hold buffers) | 24,226 | +0.502 / 0 | +0.711 / 0 | +4.498 / 0 | +0.200 / 0 |
+| `ovf_part_guard` | global route, stopped in detailed route (1,975 hold buffers, 0.2 ns margin) | 14,039 | +0.271 / 0 | +0.687 / 0 | +1.510 / 0 | +0.199 / 0 |
 | `ovf_gate_match` | clock tree, hold repair incomplete, stopped in global route | 82,753 | -1.015 / -18.4 | -0.959 / -20.8 | +3.952 / 0 | -0.783 / -91.6 |
 | `ovf_track_mgr` | placement, stopped in the hold repair of clock tree synthesis | | -0.159 after setup repair | -2.696 before hold repair | | |
 
