@@ -328,7 +328,43 @@ The range-Doppler engine runs under the same test command as the tracker.
 
 ### Results
 
-RESULTS_TABLE
+Each figure names the make target that measured it. The simulation,
+proof and mutant figures come from one run of `.ci/run` on a clean clone of
+commit 784f3bc, on a machine that also ran other builds, so its times are
+not given. The scenes run with an AXI latency drawn from 20 to 60 cycles for
+each burst and a 20% chance in every cycle that a ready or valid is
+withheld.
+
+| measure | result | target | make target |
+|---|---|---|---|
+| FFT against the model, largest sizes 256, 512 and 1,024 | every size, bit exact, saturation counts equal | bit exact | `test-rdp-fft` |
+| FFT against float64 with every step scaled | worst 0.811 LSB rms and 3.118 LSB peak | 1.5 / 6 LSB | `test-rdp-fft` |
+| CFAR against the model and a float64 CFAR, three builds | 148 maps a build, records bit exact, no difference away from 0.1% of a threshold | bit exact | `test-rdp-cfar` |
+| CFAR rate on maps of 4,096 cells or more | 1.065 to 1.388 cycles a cell | 2 | `test-rdp-cfar` |
+| top-level scenes against the model | 27 scenes on each of the three builds, every buffer and completion bit exact, no listed failure | bit exact | `test-rdp` |
+| frame of N = 256, C = 128, A = 16, R = 256, both passes, CFAR, cube and map | 1,058,598 cycles (0.921 of the target) | 1,150,000 | `test-rdp-perf` |
+| frames of four channels at the size ends, three builds | at most 0.932 of 1.1 cycles a sample plus 20,000 | 1.0 | `test-rdp-perf` |
+| CFAR-bound frame at A = 1 (N = 512, C = 256, R = 512) | 0.528 of the specification's figure (301,000 cycles) | 1.0 | `test-rdp-perf` |
+| completion against the specification's bound | worst 0.397 of the bound | 1.0 | `test-rdp-bound` |
+| AXI manager alone, 20% backpressure | reads 0.79 and writes 0.80 beats a cycle, no AW ahead of its beats | | `test-rdp-axi` |
+| proofs of the AXI manager and the queues | all pass, unbounded, the read side at 64 beats and 8 bursts | | `formal-rdp` |
+| mutants, 30 rows | 28 killed, r04 and r16 proved equivalent by eqy | no survivor | `mutants-rdp` |
+
+`make synth-rdp` of the default build (commit a73ee77) maps to 235,036 cells
+beside 45 SRAM macros in 8.95 mm², against a plan of under 100,000 cells
+(a listed miss). The worst setup slack before placement at the slow corner is
++1.803 ns, on the APB read path from port to port, with no failing endpoint.
+
+| unit | cells |
+|---|---|
+| window and FFT | 76,825 |
+| CFAR and detection list | 72,575 |
+| sequencer | 32,686 |
+| AXI manager | 30,482 |
+| integrator | 7,906 |
+| host interface | 3,984 |
+| corner turn | 1,367 |
+| memories and common | 9,256 |
 
 ## Known issues
 
