@@ -1,6 +1,7 @@
 # Layout of single units at full size, one work folder each (outside CI).
 PNR_WORK  ?= $(BUILD)/pnr
-PNR_UNITS ?= lane part_guard sched track_mgr gate_match
+PNR_UNITS ?= lane part_guard sched track_mgr gate_match apb_regs client_queue axi_mgr \
+  frame_ctl det_store
 PNR_ABS   := $(abspath $(PNR_WORK))
 
 # A unit past 40,000 cells can be laid out at fewer tracks, for example
