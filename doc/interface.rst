@@ -18,7 +18,8 @@ Ports
 
 There is one clock for the core and both buses, so there is no clock
 crossing. ``rst_ni`` is asserted asynchronously and must be released
-synchronously to ``clk_i``.
+synchronously to ``clk_i``. ``rst_ni`` must be low across at least two rising
+edges of ``clk_i``.
 
 ================ ========= ======================================================
 Port             Direction Description
@@ -52,6 +53,8 @@ Field                Range          Default
 ``AxiIdWidth``       2 to 8         4
 ==================== ============== =========
 
+Every shipped build keeps both queue depths at 4.
+
 APB
 ~~~
 
@@ -82,6 +85,7 @@ following cases answer PSLVERR:
 
 * any access to an offset that no register occupies, or to the page of a
   client that is not built;
+* an access whose PADDR[1:0] is not zero;
 * a write to the global page with PPROT[0] low (unprivileged);
 * a write to a read-only register;
 * the refused writes named in the tables (QUANTUM, WEIGHT, COMMIT, DESC_HI).
@@ -110,6 +114,9 @@ Offset   Name            Access Reset        Description
 0x200+   ACTIVE_c        RO     see below    Committed partition of client c
 0x20c
 ======== =============== ====== ============ ==========================================
+
+Unused bits of ENABLE, QUANTUM and WEIGHT read zero. A write to QUANTUM or
+WEIGHT whose field is 0 is refused, whatever its unused bits.
 
 The partition block has six words:
 
@@ -145,8 +152,9 @@ An accepted commit clears the valid bit of every slot in the client's old and
 new slot ranges, so the client starts with no tracks and a slot taken over
 from another client carries nothing of its former owner. A commit leaves the
 client's ID counter as it is. The reset window (base 0, limit 0) grants no
-access and takes no part in the overlap check. A client's window takes part
-from its first accepted commit on.
+access and takes no part in the overlap check. Only a window that was never
+committed since reset is exempt. A staged window of base 0 and limit 0 is
+checked, and once committed takes part, like any other.
 
 Client page
 ~~~~~~~~~~~
@@ -165,7 +173,7 @@ Offset   Name           Access Reset        Description
 0x00C    DESC_HI        RW     0            Descriptor address, bits 63:32; a write
                                             pushes the descriptor
 0x010    COMPL0..5      RO     0            Head completion entry, six words at
- to 0x024                                   0x010, 0x014, ... 0x024
+to 0x024                                    0x010, 0x014, ... 0x024
 0x028    COMPL_POP      WO     0            Any write pops the head entry
 0x02C    IRQ_STATUS     W1C    0            [0] completion posted
 0x030    IRQ_ENABLE     RW     0            [0] enable of irq_o
@@ -316,8 +324,8 @@ Code  Status       Meaning
 5     PART_FAULT   A track or memory access was refused by the partition guard
 ===== ============ ==============================================================
 
-For every status other than OK, COMPL2 to COMPL4 read zero. COMPL5 holds the
-charge accumulated up to the end of the frame.
+For every status other than OK, COMPL1[10:8] and COMPL2 to COMPL4 read zero.
+COMPL5 holds the charge accumulated up to the end of the frame.
 
 Coordinates and conventions
 ---------------------------
@@ -448,8 +456,10 @@ The counters then advance: ``history = ((history << 1) | hit) & (2^N - 1)``,
 ``age = min(age + 1, 255)``, and ``misses`` is cleared by a hit and
 incremented by a miss. A tentative track becomes confirmed when its history
 holds at least M ones. A tentative track that is not confirmed is deleted when
-its age is N or more. A confirmed track is deleted when its misses reach K. A
-deleted track emits no record and its slot is free at once.
+its age is N or more. A confirmed track is deleted when its misses reach K.
+The rules apply in this order, so a track confirmed in a frame is deleted in
+the same frame when its misses reach K. A deleted track emits no record and
+its slot is free at once.
 
 Births follow in list order of the unmatched stored detections. A birth takes
 the lowest free slot of the client's range. Its state is
@@ -479,12 +489,13 @@ Bad MAGIC, DET_COUNT above       CHECK     unchanged               DESC_ERROR
 Detections, OUT_CAP above
 Tracks, list or output address
 misaligned or not wholly inside
-the window, DT, COS_PSI, SIN_PSI,
-TX, TY, EX or EY not finite, DT
-negative
+the window, DT, COS_PSI,
+SIN_PSI, TX, TY, EX or EY not
+finite, DT negative
 Parameter copy: a value not      CHECK     unchanged               PARAM_ERROR
 finite or negative, R_MIN above
-R_MAX, M = 0, M > N, N > 8, K = 0
+R_MAX, M = 0, M > N, N > 8,
+K = 0
 Detection read answers SLVERR    LOAD      every detection         OK with COMPL1[8]
 or DECERR                                  rejected, tracks coast
 Rejected detection               LOAD      normal frame            OK, counted
@@ -501,11 +512,11 @@ Soft reset                       any       all cleared             ABORTED for t
 ================================ ========= ======================= =====================
 
 The checks of CHECK are made together. When a descriptor field and the
-parameter copy both fail, the status is DESC_ERROR. The detection list is
-checked against the window only when DET_COUNT is not zero, and the output
-area only when OUT_CAP is not zero. A negative zero counts as zero, not as a
-negative value. A frame that ends in FETCH or CHECK runs no step, so its
-COMPL5 reads zero. A frame that ends
+parameter copy both fail, the status is DESC_ERROR. The alignment and window
+checks of the list apply only when DET_COUNT is not zero, and those of the
+output area only when OUT_CAP is not zero. A negative zero counts as zero,
+not as a negative value. A frame that ends in FETCH or CHECK runs no step, so
+its COMPL5 reads zero. A frame that ends
 with BUDGET or PART_FAULT starts no further burst, except a read already
 offered to the bus and an output record whose burst has already begun. Its
 output records that have not begun are dropped, and its completion is posted
@@ -569,9 +580,10 @@ one frame lasts longer than the reading of the next list.
 
 The charge of a frame is the sum of the engine cycles of its own steps. A
 step's cycle count depends only on the client's own data, so the charge of a
-frame is the same whether the client runs alone or beside others. When the
-charge passes a non-zero BUDGET, the frame ends at the next step boundary
-with BUDGET.
+frame is the same whether the client runs alone or beside others. With equal
+weights, a client's frame latency beside other clients stays under four times
+its latency alone plus 2,000 cycles. When the charge passes a non-zero
+BUDGET, the frame ends at the next step boundary with BUDGET.
 
 ENGINE_CYCLES counts the cycles of every step of the client and is the
 measuring point for fair share.
@@ -605,7 +617,8 @@ A soft reset of client ``c`` (CTRL[1]) affects that client alone:
 1. New pushes are refused at once, and STATUS[1] reads 1.
 2. The client's frame ends at its next step boundary, and no further reads or
    writes are issued for it.
-3. Output records whose burst has not begun are dropped. The block waits for
+3. Record bursts may still begin until that step boundary. Output records
+   whose burst has not begun by then are dropped. The block waits for
    the client's outstanding AXI transfers, including a record burst already
    begun. Read data is dropped, and RREADY and BREADY stay high.
 4. An ABORTED completion is posted for the frame in flight, if any, and for
@@ -626,8 +639,9 @@ Concurrent requests
 
 * A push and a soft reset of one client cannot arrive in the same cycle,
   because the APB carries one access at a time. A push accepted before the
-  soft reset receives an ABORTED completion. A push after it is refused until
-  STATUS[1] reads 0.
+  soft reset receives an ABORTED completion. A frame whose last write response
+  has returned when CTRL[1] is written completes OK or ABORTED, and either may
+  happen. A push after it is refused until STATUS[1] reads 0.
 * A commit for client ``c`` is refused while ``c`` has any work (see the
   register map). Commits for a client whose work has ended may be made while
   other clients run.
@@ -650,21 +664,21 @@ Concurrent requests
 Bounds
 ------
 
-Every accepted descriptor completes or reports an error. Take a client ``c``
-whose descriptor reaches the head of its queue, with every AXI burst of the
-block returning its last beat or its write response within ``L`` cycles of
-its request, time spent behind other clients' bursts included. Its frame
-completes within
+Every accepted descriptor completes or reports an error. Take a frame of
+client ``c``, with every AXI burst of the block returning its last beat or its
+write response within ``L`` cycles of its request, time spent behind other
+clients' bursts included. The frame completes within
 
 ``T = (B / (w_c * QUANTUM) + 2) * sum_k (2 * w_k * QUANTUM + S + 12) + N * (S + 7) + 4 * L * (DET_COUNT / 8 + 4) + D``
 
-cycles. Here ``B`` is the frame's charge (at most BUDGET plus one step when
-BUDGET is set), ``w_c`` and ``w_k`` are weights, the sum runs over the other
-built clients, ``S = 300`` bounds the longest step in cycles (PREDICT and
-UPDATE take about 240 and an ASSOC step of 64 offers at most 270), ``N`` is the number
-of steps of the frame and ``D`` is the time to write its records. A turn of
-another client is counted as ``2 * w_k * QUANTUM`` because a kept deficit can
-double it.
+cycles. ``T`` counts from the later of the push and the client's previous
+completion, and ``D`` is 16 cycles for each record written. Here ``B`` is the
+frame's charge (at most BUDGET plus one step when BUDGET is set), ``w_c`` and
+``w_k`` are weights, the sum runs over the other built clients, ``S = 300``
+bounds the longest step in cycles (PREDICT and UPDATE take about 240 and an
+ASSOC step of 64 offers at most 270) and ``N`` is the number of steps of the
+frame. A turn of another client is counted as ``2 * w_k * QUANTUM`` because a
+kept deficit can double it.
 
 Frame time
 ----------
