@@ -21,6 +21,7 @@ Ports
 
 One clock serves the core, the APB4 subordinate and the AXI4 manager.
 ``rst_ni`` is asserted asynchronously and released synchronously to
+``clk_i``. ``rst_ni`` must be low across at least two rising edges of
 ``clk_i``.
 
 ================ ========= ======================================================
@@ -57,15 +58,16 @@ APB
 
 PREADY is always high, so every access completes in its access phase with no
 wait state. PSTRB and PPROT are ignored and every write is a full 32-bit
-write. Bits that a register does not define read as zero. PSLVERR is raised, and the access has no effect, for an address that
-is not in the register map, a write to a read-only register, and the cases
-listed with each register. A read that raises PSLVERR returns zero.
+write. Bits that a register does not define read as zero. PSLVERR is raised,
+and the access has no effect, for an address that is not in the register map,
+an access whose PADDR[1:0] is not zero, a write to a read-only register, and
+the cases listed with each register. A read that raises PSLVERR returns zero.
 
 Registers
 ---------
 
-Offsets are from the base of the engine's 4 KB page. Reset values are zero
-unless given.
+Offsets are from the base of the engine's 4 KB page. The engine decodes
+PADDR[11:0]. Reset values are zero unless given.
 
 ============ ================= ====== =================================================
 Offset       Name              Access Description
@@ -211,15 +213,15 @@ ends the frame with status WINDOW and the buffer's number as the detail: 1
 ADC samples, 2 range cube, 3 Doppler cube, 4 power map, 5 detection list. The
 extents are:
 
-================ ==================================================== ==================
-Buffer           Bytes from the buffer's address                      Checked when
-================ ==================================================== ==================
+================ ========================================================== =====================
+Buffer           Bytes from the buffer's address                            Checked when
+================ ========================================================== =====================
 ADC samples      ``(Nc-1)*chirp_stride + (A-1)*chan_stride + 8*ceil(Ns/2)`` range pass
-range cube       ``4*N*C*A``                                          either pass
-Doppler cube     ``4*C*A*R``                                          write_doppler_cube
-power map        ``4*C*R``                                            write_power_map
-detection list   ``16*capacity``                                      cfar and capacity > 0
-================ ==================================================== ==================
+range cube       ``4*N*C*A``                                                either pass
+Doppler cube     ``4*C*A*R``                                                write_doppler_cube
+power map        ``4*C*R``                                                  write_power_map
+detection list   ``16*capacity``                                            cfar and capacity > 0
+================ ========================================================== =====================
 
 The descriptor itself is checked against the window before its fetch, as a
 64-byte buffer (detail 0). ``write_doppler_cube`` and ``write_power_map`` are
@@ -240,7 +242,9 @@ Word Bits     Meaning
 0    9:8      phase: 0 fetch and check, 1 range pass, 2 Doppler pass; for
               status OK the last pass that ran
 0    16       the detection list overflowed
-1    31:0     tag of the descriptor (0 if it was not fetched or its fetch failed)
+1    31:0     tag of the descriptor (0 if it was not fetched or its fetch failed).
+              An ABORTED frame reports the tag once its descriptor has arrived
+              whole and without error, and 0 before.
 2    31:0     detections found, including those past the capacity
 3    31:0     saturations in the range pass (window and FFT)
 4    31:0     saturations in the Doppler pass (window and FFT)
