@@ -137,9 +137,9 @@ that a ready or a response valid is withheld.
 | the same, every GATE window starting just past a fence, without and with 512 births | 141,912 / 152,620 cycles | 200,000 | `test-perf` |
 | the same, every track hitting after 6,912 proposals, without and with 512 births | 153,140 / 163,892 cycles | 200,000 | `test-perf` |
 | frame-time bound of the specification from the largest steps of these scenes | 174,154 cycles | 200,000 | `test-perf` |
-| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.95 of the limit | 4 x alone + 2,000 | `test-multi`, `test-buffers`, `test-assoc` |
+| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.95 of the limit | 4 x alone + 2,000 with equal weights | `test-multi`, `test-buffers`, `test-assoc` |
 | fair share at 4:2:1:1 over every 20,000-cycle window, normal and wide windows | worst -2.99 and +2.50 points | 5 points | `test-fairshare` |
-| fair share, weight-4 client with 6 slots and 1,024 detections | -5.96 points in its first window (known issue), -2.35 once backlogged | 5 points | `test-fairshare` |
+| fair share, weight-4 client with 6 slots and 1,024 detections | -5.96 points in its first window in the scene `fair_small_partition`, -2.35 once backlogged. The first window holds the client's unhidden first LOAD, so its figure depends on what the other clients run. Runs beside three clients with 40-track frames and 20 further detections, outside any make target, gave -5.58 to -8.00 points there and at most 2.6 points in every later window (known issue) | 5 points | `test-fairshare` for -5.96 and -2.35 |
 | completion latency against the specification's bound | worst 0.432 of the bound | 1.0 | `test-bound` |
 | largest SETUP / PREDICT step | 57 / 223 cycles | 150 / 240 | `test-perf` |
 | largest GATE step, 32 candidates / fewer | 87 / 76 cycles | 90 | `test-perf` |
