@@ -117,7 +117,10 @@ module ovf_track_out
   );
 
   // CLIENT SELECTION
+  // A client in the cycle of its clear is not picked, so that no record of
+  // an ended frame is committed to the bus.
   logic [Clients-1:0]     has_ready;
+  logic [Clients-1:0]     can_pick;
   logic [Clients-1:0]     after_last;
   logic                   pick_high_valid;
   logic [ClientBits-1:0]  pick_high;
@@ -128,6 +131,7 @@ module ovf_track_out
   always_comb begin
     for (int c = 0; c < Clients; c++) begin
       has_ready[c]  = ready_q[c] != '0;
+      can_pick[c]   = has_ready[c] && !clear_i[c];
       after_last[c] = ClientBits'(c) > last_client_q;
     end
   end
@@ -136,7 +140,7 @@ module ovf_track_out
     .Width      (Clients),
     .IndexWidth (ClientBits)
   ) u_pick_high (
-    .bits_i  (has_ready),
+    .bits_i  (can_pick),
     .mask_i  (after_last),
     .valid_o (pick_high_valid),
     .index_o (pick_high)
@@ -146,7 +150,7 @@ module ovf_track_out
     .Width      (Clients),
     .IndexWidth (ClientBits)
   ) u_pick_any (
-    .bits_i  (has_ready),
+    .bits_i  (can_pick),
     .mask_i  ('1),
     .valid_o (pick_any_valid),
     .index_o (pick_any)
@@ -221,6 +225,7 @@ module ovf_track_out
           end
         end
 
+        // A clear withdraws an address the bus has not taken
         SendAddr: begin
           if (wr_req_ready_i[send_client_q]) begin
             send_state_q <= SendData;
@@ -228,6 +233,8 @@ module ovf_track_out
             rows_read_q  <= '0;
             row_valid_q  <= 1'b0;
             next_ready_q <= 1'b0;
+          end else if (clear_i[send_client_q]) begin
+            send_state_q <= SendIdle;
           end
         end
 
@@ -260,14 +267,15 @@ module ovf_track_out
     logic is_end;
     logic is_sent;
     logic is_issued;
-    logic sending;
+    logic is_taken;
+    logic on_bus;
 
     assign is_begin  = rec_begin_i && (rec_client_i == ClientBits'(c));
     assign is_end    = rec_end_i && fill_active_q && fill_write_q && (fill_client_q == ClientBits'(c));
     assign is_issued = (send_state_q == SendIdle) && pick_any_valid && (pick == ClientBits'(c));
     assign is_sent   = last_beat && (send_client_q == ClientBits'(c));
-    // A record picked in the cycle of a clear is already committed to the bus
-    assign sending   = is_issued || ((send_state_q != SendIdle) && (send_client_q == ClientBits'(c)));
+    assign is_taken  = wr_req_valid_o[c] && wr_req_ready_i[c];
+    assign on_bus    = is_taken || ((send_state_q == SendData) && (send_client_q == ClientBits'(c)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -306,7 +314,7 @@ module ovf_track_out
         end
 
         // Write responses
-        case ({wr_req_valid_o[c] && wr_req_ready_i[c], wr_resp_valid_i[c]})
+        case ({is_taken, wr_resp_valid_i[c]})
           2'b10:   pending_q[c] <= pending_q[c] + 1'b1;
           2'b01:   pending_q[c] <= pending_q[c] - 1'b1;
           default: ;
@@ -323,11 +331,11 @@ module ovf_track_out
           error_q[c]    <= 1'b0;
         end
 
-        // A clear drops queued records and keeps the one on the bus
+        // A clear drops every record whose address the bus has not taken
         if (clear_i[c]) begin
           ready_q[c]    <= '0;
-          used_q[c]     <= CountWidth'(sending && !is_sent);
-          fill_ptr_q[c] <= send_ptr_q[c] + SlotBits'(sending && !is_sent);
+          used_q[c]     <= CountWidth'(on_bus && !is_sent);
+          fill_ptr_q[c] <= send_ptr_q[c] + SlotBits'(on_bus && !is_sent);
           if (is_sent) begin
             send_ptr_q[c] <= send_ptr_q[c] + 1'b1;
             fill_ptr_q[c] <= send_ptr_q[c] + 1'b1;
@@ -370,12 +378,22 @@ module ovf_track_out
   endclocking
   default disable iff (!rst_ni);
 
+  logic [AddrWidth-1:0] send_addr;
+
+  assign send_addr = wr_req_o[send_client_q].addr;
+
   a_begin_with_room: assert property (rec_begin_i && rec_write_o
                                      |-> used_q[rec_client_i] < CountWidth'(Slots));
   a_one_record_filling: assert property (rec_begin_i |-> !fill_active_q);
   a_rows_while_filling: assert property (row_valid_i |-> fill_active_q);
   a_addr_held: assert property (send_state_q == SendAddr && !wr_req_ready_i[send_client_q]
-                                |=> send_state_q == SendAddr && $stable(send_client_q));
+                                && !clear_i[send_client_q]
+                                |=> send_state_q == SendAddr && $stable(send_client_q)
+                                    && wr_req_valid_o[send_client_q]
+                                    && $stable(send_addr));
+  a_addr_withdrawn: assert property (send_state_q == SendAddr && !wr_req_ready_i[send_client_q]
+                                     && clear_i[send_client_q] |=> send_state_q == SendIdle);
+  a_no_pick_at_clear: assert property (send_state_q == SendIdle && pick_any_valid |-> !clear_i[pick]);
   a_data_held: assert property (wr_beat_valid_o[send_client_q] && !wr_beat_ready_i[send_client_q]
                                 |=> wr_beat_valid_o[send_client_q] && $stable(beat_q)
                                     && $stable(row_q) && $stable(send_client_q));

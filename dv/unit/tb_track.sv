@@ -32,6 +32,8 @@ module tb_track #(
   ovf_partition_t           commit_old;
   ovf_partition_t           commit_new;
   logic [Clients-1:0]       client_clear;
+  logic [Clients-1:0]       take_clear;
+  logic [Clients-1:0]       fill_clear;
   logic                     eng_valid;
   ovf_trk_req_t             eng_req;
   logic                     rows_valid;
@@ -86,7 +88,7 @@ module tb_track #(
     .commit_clear_i  (commit_clear),
     .commit_old_i    (commit_old),
     .commit_new_i    (commit_new),
-    .client_clear_i  (client_clear),
+    .client_clear_i  (client_clear | take_clear | fill_clear),
     .eng_valid_i     (eng_valid),
     .eng_req_i       (eng_req),
     .eng_ready_o     (eng_ready),
@@ -149,20 +151,30 @@ module tb_track #(
   end
 
   // AXI WRITE MODEL
-  // One burst at a time per client, in order, with random stalls.
+  // One burst at a time per client, in order, with random stalls. A client
+  // set in clear_on_take has its waiting address taken in the cycle of a
+  // clear of that client.
   logic [63:0] memory [longint];
   longint      burst_addr [Clients];
   int          burst_beat [Clients];
   bit          burst_open [Clients];
   int          resp_due [Clients][$];
   bit          hold_data [Clients];
+  bit          hold_addr [Clients];
+  bit          clear_on_take [Clients];
 
   always @(posedge clk) begin
     wr_resp_valid <= '0;
     wr_resp_error <= 1'b0;
+    take_clear    <= '0;
     for (int c = 0; c < Clients; c++) begin
-      wr_req_ready[c]  <= !burst_open[c] && ($urandom_range(3) != 0);
+      wr_req_ready[c]  <= !burst_open[c] && !hold_addr[c] && ($urandom_range(3) != 0);
       wr_beat_ready[c] <= burst_open[c] && !hold_data[c] && ($urandom_range(3) != 0);
+      if (clear_on_take[c] && wr_req_valid[c] && !wr_req_ready[c] && !burst_open[c]) begin
+        wr_req_ready[c]  <= 1'b1;
+        take_clear[c]    <= 1'b1;
+        clear_on_take[c] = 1'b0;
+      end
       if (wr_req_valid[c] && wr_req_ready[c]) begin
         check(wr_req[c].beats == 5'd16, "record burst length");
         burst_addr[c] = longint'(wr_req[c].addr);
@@ -184,6 +196,26 @@ module tb_track #(
         void'(resp_due[c].pop_front());
         wr_resp_valid[c] <= 1'b1;
       end
+    end
+  end
+
+  // CLEAR AT THE PICK
+  // A client set in clear_on_fill is cleared in the cycle after its record
+  // fill ends, which is the cycle in which an idle writer picks the record.
+  bit clear_on_fill [Clients];
+  bit pick_at_clear;
+
+  always @(posedge clk) begin
+    fill_clear <= '0;
+    for (int c = 0; c < Clients; c++) begin
+      if (clear_on_fill[c] && dut.u_out.rec_end_i && dut.u_out.fill_active_q
+          && dut.u_out.fill_write_q && dut.u_out.fill_client_q == 1'(c)) begin
+        fill_clear[c]    <= 1'b1;
+        clear_on_fill[c] = 1'b0;
+      end
+    end
+    if (fill_clear[1]) begin
+      pick_at_clear <= dut.u_out.send_state_q == 0 && dut.u_out.has_ready == 2'b10;
     end
   end
 
@@ -540,6 +572,10 @@ module tb_track #(
     out_start     = '0;
     foreach (burst_open[c]) burst_open[c] = 0;
     foreach (hold_data[c]) hold_data[c] = 0;
+    foreach (hold_addr[c]) hold_addr[c] = 0;
+    foreach (clear_on_take[c]) clear_on_take[c] = 0;
+    foreach (clear_on_fill[c]) clear_on_fill[c] = 0;
+    pick_at_clear = 1'b0;
     foreach (model[s]) model[s] = '{valid: 0, state: 0, history: 0, age: 0, misses: 0, id: 0};
     model_next_id = '{default: 0};
     param_m = 2;
@@ -700,7 +736,91 @@ module tb_track #(
       while (!out_idle[0]) @(posedge clk);
       check_record(64'hc_0000, 0, model_next_id[0], status_of(1, 0, 1, TrackTentative), 32'd4, 32'd0,
                    slot, 3);
+      model[slot] = '{valid: 1, state: 2'd1, history: 1, age: 1, misses: 0,
+                      id: model_next_id[0]++};
     end
+
+    // CLEAR WITH A RECORD WAITING FOR ITS ADDRESS
+    // The writer offers the record of client 1 and the bus holds it back.
+    // The clear withdraws it, and the writer serves client 0 next.
+    pulse_client_clear(1);
+    hold_addr[0] = 1'b1;
+    hold_addr[1] = 1'b1;
+    pulse_out_start(1, 64'h10_0000, 32);
+    pulse_out_start(0, 64'h11_0000, 32);
+    write_rows(1, 48, 6);
+    finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 40, rsp);
+    while (!wr_req_valid[1]) @(posedge clk);
+    begin
+      automatic int slot = int'(free_slot[0]);
+      automatic int id   = model_next_id[0]++;
+      automatic int wait_cycles;
+      automatic int offers = 0;
+      check(free_valid[0], "client 0 has a free slot");
+      write_rows(0, slot, 6);
+      finish(0, slot, 1'b1, 1'b0, 1'b0, 1'b0, 41, rsp);
+      model[slot] = '{valid: 1, state: 2'd1, history: 1, age: 1, misses: 0, id: id};
+      repeat (20) @(posedge clk);
+      check(wr_req_valid == 2'b10 && dut.u_out.ready_q[0] == 1,
+            "client 1 offers its record and client 0 waits");
+      pulse_client_clear(1);
+      hold_addr[0] = 1'b0;
+      for (wait_cycles = 0; wait_cycles < 400 && !out_idle[0]; wait_cycles++) begin
+        @(posedge clk);
+        if (wr_req_valid[1]) offers++;
+      end
+      check(offers == 0, $sformatf("withdrawn record offered in %0d cycles after the clear", offers));
+      check(out_idle[0], "record of client 0 not written after the withdrawal");
+      check(out_idle[1] && out_room[1] && dut.u_out.used_q[1] == 0,
+            "client 1 holds a record place after the withdrawal");
+      check(out_records[0] == 16'd1 && out_records[1] == 16'd1,
+            $sformatf("records %0d and %0d", out_records[0], out_records[1]));
+      check_record(64'h11_0000, 0, id, status_of(1, 0, 1, TrackTentative), 32'd41, 32'd0, slot, 6);
+      hold_addr[1] = 1'b0;
+      repeat (100) @(posedge clk);
+      check(!memory.exists(64'h10_0000), "withdrawn record written");
+    end
+
+    // Every record place of client 1 works after the withdrawal
+    pulse_out_start(1, 64'h12_0000, 32);
+    for (int b = 0; b < OutSlots + 1; b++) begin
+      write_rows(1, 48 + b, 7);
+      finish(1, 48 + b, 1'b1, 1'b0, 1'b0, 1'b0, 50 + b, rsp);
+    end
+    while (!out_idle[1]) @(posedge clk);
+    for (int b = 0; b < OutSlots + 1; b++) begin
+      check_record(64'h12_0000, b, b, status_of(1, 0, 1, TrackTentative), 32'(50 + b), 32'd0, 48 + b,
+                   7);
+    end
+
+    // CLEAR IN THE CYCLE OF THE PICK
+    pulse_client_clear(1);
+    pulse_out_start(1, 64'h13_0000, 32);
+    clear_on_fill[1] = 1'b1;
+    write_rows(1, 48, 8);
+    finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 60, rsp);
+    while (clear_on_fill[1]) @(posedge clk);
+    repeat (100) @(posedge clk);
+    check(pick_at_clear, "writer idle with only the record of client 1 ready at the clear");
+    check(out_idle[1] && dut.u_out.used_q[1] == 0 && dut.u_out.ready_q[1] == 0,
+          "client 1 holds a record place after a clear at the pick");
+    check(!memory.exists(64'h13_0000), "record picked in the cycle of the clear written");
+
+    // CLEAR IN THE CYCLE THE ADDRESS IS TAKEN
+    // The burst has begun, so it completes.
+    pulse_out_start(1, 64'h14_0000, 32);
+    hold_addr[1] = 1'b1;
+    write_rows(1, 48, 9);
+    finish(1, 48, 1'b1, 1'b0, 1'b0, 1'b0, 70, rsp);
+    while (!wr_req_valid[1]) @(posedge clk);
+    repeat (5) @(posedge clk);
+    clear_on_take[1] = 1'b1;
+    while (clear_on_take[1]) @(posedge clk);
+    hold_addr[1] = 1'b0;
+    while (!out_idle[1]) @(posedge clk);
+    check(slot_valid[63:48] == '0, "valid bits after a clear at the address");
+    check_record(64'h14_0000, 0, 0, status_of(1, 0, 1, TrackTentative), 32'd70, 32'd0, 48, 9);
+    check(!memory.exists(64'h14_0000 + 128), "record past the one on the bus");
 
     finish_test();
   end
