@@ -53,7 +53,9 @@ module ovf_rdp_fft_butterfly
   logic       [Components-1:0] clamped;
 
   for (genvar c = 0; c < Components; c++) begin : g_component
-    assign result[c] = scale_i ? (exact[c] >>> 1) + exact_t'(exact[c][0]) : exact[c];
+    // Zero-extend the rounding bit through a concatenation. The synthesis
+    // front end sign-extends a bit-select of a signed named type to -1.
+    assign result[c] = scale_i ? (exact[c] >>> 1) + exact_t'({1'b0, exact[c][0]}) : exact[c];
     assign clamped[c] = (result[c] > exact_t'(32767)) || (result[c] < exact_t'(-32768));
     assign reduced[c] = (result[c] > exact_t'(32767))  ? 16'sh7fff
                       : (result[c] < exact_t'(-32768)) ? 16'sh8000
