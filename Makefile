@@ -73,11 +73,13 @@ include dv/rdp/rdp.mk
 include dv/rdp/axi/axi.mk
 include dv/rdp/fft/fft.mk
 include dv/rdp/cfar/cfar.mk
+include dv/rdp/netlist/netlist.mk
 include dv/rdp/tests/rdp_tests.mk
 
 UNIT_TESTS := test-fma test-meas test-engine test-unit test-frame test-gatetrack \
   test-gatetrack-sizes test-gate-match
-RDP_TESTS  := test-rdp-axi test-rdp-fft test-rdp-cfar test-rdp test-rdp-perf test-rdp-bound
+RDP_TESTS  := test-rdp-axi test-rdp-fft test-rdp-cfar test-rdp-netlist test-rdp test-rdp-perf \
+  test-rdp-bound
 TOP_TESTS  := test-host test-e2e test-multi test-review test-assoc test-perf test-ends \
 	test-buffers test-fairshare test-resets
 
