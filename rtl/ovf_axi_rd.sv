@@ -265,8 +265,9 @@ module ovf_axi_rd
     assign req      = rd_req_i[c];
     assign req_past = req_past_q[c];
 
+    // A client may withdraw a request that was not taken when its frame ends
     a_req_held :
-    assert property (waiting_q[c] |-> rd_req_valid_i[c] && req == req_past);
+    assert property (waiting_q[c] && rd_req_valid_i[c] |-> req == req_past);
     a_req_beats :
     assert property (rd_req_valid_i[c] |-> rd_req_i[c].beats >= 5'd1 && rd_req_i[c].beats <= 5'd16);
     a_second_held :

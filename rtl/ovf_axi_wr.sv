@@ -298,8 +298,9 @@ module ovf_axi_wr
     assign req      = wr_req_i[c];
     assign req_past = req_past_q[c];
 
+    // A client may withdraw a request that was not taken when its frame ends
     a_req_held :
-    assert property (waiting_q[c] |-> wr_req_valid_i[c] && req == req_past);
+    assert property (waiting_q[c] && wr_req_valid_i[c] |-> req == req_past);
     a_req_beats :
     assert property (wr_req_valid_i[c] |-> req.beats >= 5'd1 && req.beats <= 5'd16);
     a_req_in_page :
