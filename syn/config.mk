@@ -51,6 +51,8 @@ export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.6
 export PDN_TCL           = $(OVF_ROOT)/syn/pdn.tcl
+export PRE_CTS_TCL          = $(OVF_ROOT)/syn/repair_cap.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_cap.tcl
 
 # Unit pins on two layers per edge
 # The guard, the matching unit and the track manager have about 1,740, 1,550
