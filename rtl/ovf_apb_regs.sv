@@ -9,7 +9,8 @@ module ovf_apb_regs
   localparam int unsigned WeightWidth  = 4
 ) (
   input  logic                               clk_i,
-  // Assertions disable on the reset, which is not a synchronous use
+  // The reset also drives PREADY, so that no access completes while the
+  // registers are in reset
   /* verilator lint_off SYNCASYNCNET */
   input  logic                               rst_ni,
   /* verilator lint_on SYNCASYNCNET */

@@ -10,7 +10,8 @@ module ovf_rdp_regs
   localparam int unsigned IndexWidth = MaxFftLog
 ) (
   input  logic                  clk_i,
-  // Assertions disable on the reset, which is not a synchronous use
+  // The reset also drives PREADY, so that no access completes while the
+  // registers are in reset
   /* verilator lint_off SYNCASYNCNET */
   input  logic                  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
