@@ -204,3 +204,15 @@ for unit in order:
     print(unit)
     for _, slack, depth, buffers, start, end in (path for path in paths if path[0] == unit):
         print(f"{slack:>8s} {depth:5d} {buffers:7d}  {start} -> {end}")
+
+# SETUP TIMING
+failures = []
+if float(figures["worst_slack_ns"].group(1)) < 0:
+    failures.append(f"worst slack {figures['worst_slack_ns'].group(1)} ns")
+if float(figures["tns_ns"].group(1)) < 0:
+    failures.append(f"TNS {figures['tns_ns'].group(1)} ns")
+failing = int(figures["failing_endpoints"].group(1))
+if failing > 0:
+    failures.append(f"{failing} failing endpoint{'s' if failing > 1 else ''}")
+if failures:
+    sys.exit("setup timing fails: " + ", ".join(failures))
