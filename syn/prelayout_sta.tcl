@@ -6,9 +6,15 @@ link_design $::env(OVF_TOP)
 read_sdc $::env(OVF_SDC)
 
 # Before placement the reset net is one unbuffered net with thousands of
-# sinks, so its recovery and removal checks mean nothing yet. Time data pins
-# only.
-set_false_path -from [get_ports rst_ni]
+# sinks, so its recovery and removal checks mean nothing yet. Drop only the
+# paths to the flops' reset pins. The reset also drives PREADY and the AXI
+# readies and gates the R and B valids through logic, and those paths stay
+# timed.
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] == 0} {
+  error "prelayout_sta.tcl: no asynchronous flop pins found"
+}
+set_false_path -from [get_ports rst_ni] -to $async_pins
 
 puts "SECTION worst_slack"
 report_worst_slack -max -digits 3
