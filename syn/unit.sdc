@@ -78,12 +78,67 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               the pick of the lowest registered group of the free-slot
 #               search, and both reach the list SRAM pins through a
 #               multiplexer in ovf_gate.
+#   apb_regs    The APB request straight from the block's port. Status,
+#               levels and counters from flops and a few gates of the queues,
+#               frame controllers, scheduler and guard, active partitions
+#               from the guard's flops, commit_ready_i from one gate in the
+#               guard. Settings leave from register flops. The push, pop,
+#               clear and commit strobes and the push entry are decoded from
+#               the APB access without a flop, and PRDATA and PSLVERR are the
+#               read multiplexer and checks over the flops and status inputs.
+#               PREADY is rst_ni through a buffer.
+#   client_queue
+#               Push strobe and entry from the APB decode of ovf_apb_regs,
+#               pop and interrupt clear likewise. Enables from register
+#               flops, the descriptor pop from a few gates of the frame
+#               controller over this unit's desc_valid_o, completions and
+#               soft_reset_busy_i from frame controller flops. The queue
+#               heads are multiplexers behind the FIFO flops, levels, counts
+#               and the interrupt status leave from flops, push_ok_o from
+#               gates over those flops.
+#   axi_mgr     AXI responses straight from the block's port, into the
+#               response registers. Read requests from flops of the frame
+#               controllers, write requests and beats from multiplexers
+#               behind flops of the track manager, the check results from the
+#               guard's compare behind its slot copies. AR, AW and W leave
+#               from the address and data registers, read beats and write
+#               responses from the response registers, the outstanding flags
+#               from compares of counters. The request readies and the next
+#               contents of the check slots are arbiter and address logic
+#               over the request inputs, the slot flops and the AR or AW
+#               ready. RREADY and BREADY are rst_ni through a buffer, and
+#               rst_ni gates the R and B valids.
+#   frame_ctl   The descriptor queue head from the client queue's flops, read
+#               beats from the AXI manager's response registers, registered
+#               again here. The read request ready from the AXI manager's
+#               arbiter logic, step handshakes from the scheduler, slot,
+#               birth and output state from the gate unit and the track
+#               manager, load results from the detection store. Requests,
+#               steps, list beats, contexts, completions and clears leave
+#               from flops or compares of flops, the load start from a few
+#               gates over flops.
+#   det_store   List beats, limits, clears and the buffer indices from flops
+#               of the frame controller, the load start from a few gates over
+#               its flops. Read enables and addresses from ovf_gate logic,
+#               the mark block from a compare of the window edge with this
+#               unit's fences_o. They reach the buffer and mark SRAM pins
+#               through an address multiplexer. Read data leave from the flop
+#               behind the buffer macros (read latency two in the block), the
+#               marks from flops, the counts and fences through the run
+#               buffer multiplexer.
 # A few ports still pass through a unit without a flop: the scheduler's
 # eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
 # the guard (one gate), and the engine and gate request to ready paths of the
-# track manager. Such a path has 20% of the period here. The whole path, from
-# the driving flop through both units, is timed by make synth on the full
-# build.
+# track manager. In the host units, the APB request and the status inputs
+# reach PRDATA, PSLVERR and the strobes of ovf_apb_regs, enable_i and
+# soft_reset_busy_i reach push_ok_o and irq_enable_i reaches irq_o of the
+# client queue, and the request inputs and the AR, AW and W readies reach the
+# request readies, the check slot outputs and wr_beat_ready_o of the AXI
+# manager. In frame control desc_valid_i and global_enable_i reach desc_pop_o
+# and has_work_o, and in the detection store load_beat_valid_i reaches
+# load_done_o (one gate) and run_buffer_i the counts and fences. Such a path
+# has 20% of the period here. The whole path, from the driving flop through
+# both units, is timed by make synth on the full build.
 
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
