@@ -7,6 +7,7 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from typing import NamedTuple
 
 import numpy as np
 
@@ -261,38 +262,63 @@ def check(expect_path, log_path):
 KNOWN_FAILURES = HERE / "known_failures.txt"
 
 
+class KnownFailure(NamedTuple):
+    check: str
+    reason: str
+
+    # Printed as its reason by the runners that show an entry
+    def __str__(self):
+        return self.reason
+
+
+def problem_check(text):
+    """The check a problem belongs to, which is its text before the first colon."""
+    return text.split(": ", 1)[0]
+
+
 def known_failures(path=KNOWN_FAILURES):
-    """Test name to reason, from the list of known failures."""
+    """Test name to its expected failure. Each line names the test, then the
+    one check expected to fail in brackets, then the reason."""
     known = {}
     if not path.exists():
         return known
     for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
-        if line:
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip() or "no reason given"
+        if not line:
+            continue
+        name, _, rest = line.partition(" ")
+        rest = rest.strip()
+        check, bracket, reason = rest[1:].partition("]")
+        if not rest.startswith("[") or not bracket or not check.strip():
+            raise ValueError(f"{path}: {name} names no expected check in brackets")
+        known[name] = KnownFailure(check.strip(), reason.strip() or "no reason given")
     return known
 
 
 def verdict(name, problems, ran, known):
     """Verdict word of a test and whether it fails the target. A listed
-    test that fails after it has run is XFAIL, and one that passes is
-    XPASS; neither fails the target. A listed test that could not run
-    still fails."""
+    test whose problems all belong to its expected check is XFAIL, and one
+    that passes is XPASS; neither fails the target. Any other problem of a
+    listed test fails it, and so does a listed test that could not run."""
     if name not in known:
         return ("FAIL", True) if problems else ("PASS", False)
     if not problems:
         return "XPASS", False
     if not ran:
         return "FAIL", True
-    return "XFAIL", False
+    if all(problem_check(text) == known[name].check for text in problems):
+        return "XFAIL", False
+    return "FAIL", True
 
 
 def verdict_line(word, name, known, text):
     """The result line, preceded by the reason of an expected failure."""
     if word == "XFAIL":
-        print(f"XFAIL {name}: {known[name]}")
+        print(f"XFAIL {name}: {known[name].reason}")
         print(f"  {text}")
+    elif word == "FAIL" and name in known:
+        print(f"FAIL {name}: {text}")
+        print(f"  only {known[name].check} is expected to fail")
     else:
         print(f"{word} {name}: {text}")
 

@@ -296,10 +296,19 @@ def check_fairshare(result):
     start = max(min(log["pushes"].get(c, [0])) for c in range(len(weights)))
     stop = min(max(cy for cy, _ in log["compl"].get(c, [(0, None)])) for c in range(len(weights)))
     inside = [s for s in samples if start <= s[0] <= stop]
+
+    # A window that starts before a client's first completion holds part of
+    # its first frame, whose LOAD no earlier frame can hide. Those windows are
+    # reported apart from the later ones.
+    first_done = [min(cy for cy, _ in log["compl"].get(c, [(stop, None)]))
+                  for c in range(len(weights))]
+    early = [0.0] * len(weights)
+    early_at = [start] * len(weights)
     worst = [0.0] * len(weights)
+    worst_at = [start] * len(weights)
     windows = 0
     j = 0
-    for i, first in enumerate(inside):
+    for first in inside:
         while j < len(inside) and inside[j][0] - first[0] < meta["window"]:
             j += 1
         if j >= len(inside):
@@ -313,15 +322,26 @@ def check_fairshare(result):
             continue
         for c, w in enumerate(weights):
             dev = 100.0 * used[c] / total - 100.0 * w / total_w
-            if abs(dev) > abs(worst[c]):
+            if first[0] < first_done[c]:
+                if abs(dev) > abs(early[c]):
+                    early[c] = dev
+                    early_at[c] = first[0]
+            elif abs(dev) > abs(worst[c]):
                 worst[c] = dev
+                worst_at[c] = first[0]
     lines = [f"backlogged from cycle {start} to {stop}, {windows} windows of "
              f"{meta['window']} cycles"]
     for c, w in enumerate(weights):
-        lines.append(f"client {c}: weight share {100.0 * w / total_w:.1f} %, "
-                     f"worst deviation {worst[c]:+.2f} points")
+        lines.append(f"client {c}: weight share {100.0 * w / total_w:.1f} %, worst deviation "
+                     f"{early[c]:+.2f} points in windows from before its first completion "
+                     f"at cycle {first_done[c]}, {worst[c]:+.2f} points after")
+        if abs(early[c]) > meta["tolerance"]:
+            problems.append(f"client {c} first frame: share deviates by {early[c]:+.2f} points "
+                            f"in the window from cycle {early_at[c]}, before its first "
+                            f"completion at cycle {first_done[c]}")
         if abs(worst[c]) > meta["tolerance"]:
-            problems.append(f"client {c}: share deviates by {worst[c]:+.2f} points")
+            problems.append(f"client {c}: share deviates by {worst[c]:+.2f} points "
+                            f"in the window from cycle {worst_at[c]}")
     if windows == 0:
         problems.append("no complete window while every client was backlogged")
     return problems, lines
