@@ -62,6 +62,12 @@ export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_cap.tcl
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 
+# The detection store is built with the read latency of the block, which
+# registers the macro read data before the store's outputs
+ifeq ($(OVF_TOP),ovf_det_store)
+export VERILOG_TOP_PARAMS = ReadLatency 2
+endif
+
 # Units built around SRAM macros. The utilization counts the macros, which
 # leave little logic around them, so the core is sized tighter.
 ifeq ($(OVF_TOP),ovf_gate_match)
