@@ -45,6 +45,10 @@ module ovf_frame_rd
   localparam int unsigned LevelWidth = $clog2(Depth + 1);
   localparam int unsigned BeatWidth = 5;
   localparam logic [BeatWidth-1:0] MaxBeats = BeatWidth'(AxiMaxBurstBeats);
+  localparam int unsigned PageBits = $clog2(AxiBoundaryBytes);
+  localparam int unsigned BeatBits = $clog2(AxiBeatBytes);
+  localparam int unsigned RoomWidth = PageBits - BeatBits + 1;
+  localparam logic [RoomWidth-1:0] PageBeats = RoomWidth'(AxiBoundaryBytes / AxiBeatBytes);
 
   typedef enum logic {
     KindDesc,
@@ -86,6 +90,7 @@ module ovf_frame_rd
   logic        [      Depth-1:0] det_entries;
   logic        [      Depth-1:0] live;
   logic        [      Depth-1:0] killed;
+  logic        [  RoomWidth-1:0] page_room;
   logic        [  BeatWidth-1:0] load_burst;
   logic                          walk_killed;
   logic                          walk_error;
@@ -110,8 +115,19 @@ module ovf_frame_rd
   // ISSUE
   // A request is staged together with its FIFO entry and held until the
   // port takes it, so a killed burst still goes out but its beats are dropped.
-  assign load_burst = (load_left_q > (DetCountWidth + 1)'(AxiMaxBurstBeats))
-                    ? MaxBeats : BeatWidth'(load_left_q);
+  // A list burst stops at the page end, so the port never splits one of
+  // these requests.
+  assign page_room = PageBeats - RoomWidth'(load_addr_q[PageBits-1:BeatBits]);
+
+  always_comb begin
+    load_burst = MaxBeats;
+    if (load_left_q < (DetCountWidth + 1)'(AxiMaxBurstBeats)) begin
+      load_burst = BeatWidth'(load_left_q);
+    end
+    if (page_room < RoomWidth'(load_burst)) begin
+      load_burst = BeatWidth'(page_room);
+    end
+  end
 
   always_comb begin
     push       = 1'b0;
@@ -267,6 +283,13 @@ module ovf_frame_rd
       rd_req_o
   ))
   else $error("read request dropped before it was taken");
+
+  request_in_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o
+                   |-> RoomWidth'(rd_req_o.addr[PageBits-1:BeatBits]) + RoomWidth'(rd_req_o.beats)
+                       <= PageBeats)
+  else $error("read request crosses a 4 KB page");
 
   request_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

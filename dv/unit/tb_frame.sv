@@ -210,6 +210,9 @@ module tb_frame;
   } burst_t;
 
   burst_t bursts            [$];
+  int     take_cycle        [$];
+  longint take_addr         [$];
+  int     take_beats        [$];
   int     beats_after_clear;
   longint refuse_addr;  // burst that the guard refuses, -1 for none
   int     refusals;
@@ -253,7 +256,13 @@ module tb_frame;
         burst.sent  = 0;
         burst.due   = cycle + latency_low + int'($urandom_range(latency_high - latency_low));
         bursts.push_back(burst);
+        take_cycle.push_back(cycle);
+        take_addr.push_back(burst.addr);
+        take_beats.push_back(burst.beats);
         if (rd_req.beats == 0 || rd_req.beats > 16) fail("read request of a bad length");
+        if ((burst.addr >> 12) != ((burst.addr + 8 * burst.beats - 1) >> 12)) begin
+          fail("read request crosses a 4 KB page");
+        end
       end
       rd_beat_valid <= 1'b0;
       if (bursts.size() > 0 && bursts[0].due <= cycle && $urandom_range(9) < 8) begin
@@ -981,6 +990,9 @@ module tb_frame;
     clear_loading.delete();
     load_error_cycle.delete();
     bursts.delete();
+    take_cycle.delete();
+    take_addr.delete();
+    take_beats.delete();
     error_beat.delete();
     mem.delete();
     repeat (3) @(posedge clk);
@@ -2082,6 +2094,27 @@ module tb_frame;
     $display("reset next load: %0d beats of the dropped list returned after the reset", window_rd_beats);
   endtask
 
+  // PAGE ENDS
+  // A list that starts 48 bytes before a page end is read as a 6-beat burst
+  // up to the page end, then from the start of the next page.
+  task automatic test_list_page_end();
+    string name;
+    name = "list at a page end";
+    reset_bench();
+    base_desc(171, 64'h0001_2fd0, 10, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2fd0, 10, -1);
+    push_desc(64'h0001_0000, default_params());
+    wait_completions(1, 5_000, name);
+    expect_compl(name, 0, 171, StatusOk);
+    expect_counts(name, 0, 0, 10, 0, 0);
+    if (take_addr.size() != 3 || take_addr[1] != 64'h0001_2fd0 || take_beats[1] != 6
+        || take_addr[2] != 64'h0001_3000 || take_beats[2] != 14) begin
+      fail($sformatf("%s: %0d requests, not the descriptor, 6 beats and 14 beats", name,
+                     take_addr.size()));
+    end
+  endtask
+
   // WATCHDOG
   initial begin
     #20_000_000;
@@ -2111,6 +2144,7 @@ module tb_frame;
     test_next_errors();
     test_end_with_next();
     test_reset_next_load();
+    test_list_page_end();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,6 +1,6 @@
 // Steering checker of one client's read bursts against a shadow of the bursts asked for.
 module ovf_frame_rd_check
-  import ovf_pkg::*;
+  import ovf_pkg::*, ovf_bus_pkg::*;
 #(
   parameter int unsigned Depth = AxiMaxOutstanding
 ) (
@@ -29,6 +29,10 @@ module ovf_frame_rd_check
 
   localparam int unsigned Slots = Depth + 1;
   localparam int unsigned CountWidth = $clog2(Slots + 1);
+  localparam int unsigned PageBits = $clog2(AxiBoundaryBytes);
+  localparam int unsigned BeatBits = $clog2(AxiBeatBytes);
+  localparam int unsigned RoomWidth = PageBits - BeatBits + 1;
+  localparam logic [RoomWidth-1:0] PageBeats = RoomWidth'(AxiBoundaryBytes / AxiBeatBytes);
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -189,6 +193,7 @@ module ovf_frame_rd_check
   logic load_steered;
   logic error_steered;
   logic shadow_fits;
+  logic in_page;
 
   assign desc_steered  = desc_beat_valid_o == desc_expected_q
                       && (!desc_expected_q
@@ -198,6 +203,9 @@ module ovf_frame_rd_check
                           || (load_beat_o == data_expected_q && load_beat_buffer_o == buffer_expected_q));
   assign error_steered = load_error_o == error_expected_q;
   assign shadow_fits   = count_q <= count_t'(Depth) && taken_q <= count_q;
+  assign in_page       = !rd_req_valid_o
+                      || RoomWidth'(rd_req_o.addr[PageBits-1:BeatBits]) + RoomWidth'(rd_req_o.beats)
+                         <= PageBeats;
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -209,6 +217,7 @@ module ovf_frame_rd_check
       assert (load_steered);
       assert (error_steered);
       assert (shadow_fits);
+      assert (in_page);
     end
   end
 `else
@@ -241,6 +250,10 @@ module ovf_frame_rd_check
   shadow_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Depth) && taken_q <= count_q)
   else $error("more bursts asked for than the burst FIFO holds");
+
+  in_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_page)
+  else $error("read request crosses a 4 KB page");
 `endif
 
 endmodule

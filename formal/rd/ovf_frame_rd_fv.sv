@@ -101,7 +101,8 @@ module ovf_frame_rd_fv
   // PORT AND FRAME CONTROL
   // The port answers bursts in order with the beat count asked for, and a
   // new list starts only once the last one is done. A fetch is left free,
-  // because a soft reset withdraws one that has not been taken.
+  // because a soft reset drops one that frame_rd has not taken. Its address
+  // is aligned, as the frame control checks it before the fetch.
   logic start_q = 1'b1;
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
@@ -112,6 +113,7 @@ module ovf_frame_rd_fv
     end
     assume (!rd_beat_valid_i || burst_open);
     assume (!load_go_i || !load_busy);
+    assume (desc_addr_i[$clog2(DescBytes)-1:0] == '0);
   end
 
 endmodule
