@@ -72,6 +72,8 @@ module ovf_frame_rd
   // Staged request
   logic                          stage_valid_q;
   ovf_rd_req_t                   stage_q;
+  kind_e                         stage_kind_q;
+  ovf_buffer_t                   stage_buffer_q;
 
   // Detection list walk
   logic                          load_active_q;
@@ -92,6 +94,8 @@ module ovf_frame_rd
   logic        [      Depth-1:0] killed;
   logic        [  RoomWidth-1:0] page_room;
   logic        [  BeatWidth-1:0] load_burst;
+  logic                          stage_killed;
+  logic                          withdraw;
   logic                          walk_killed;
   logic                          walk_error;
   logic                          head_killed;
@@ -113,10 +117,8 @@ module ovf_frame_rd
   assign head_killed = load_kill_i[head.buffer];
 
   // ISSUE
-  // A request is staged together with its FIFO entry and held until the
-  // port takes it, so a killed burst still goes out but its beats are dropped.
   // A list burst stops at the page end, so the port never splits one of
-  // these requests.
+  // these requests and a withdrawal cannot leave half of one behind.
   assign page_room = PageBeats - RoomWidth'(load_addr_q[PageBits-1:BeatBits]);
 
   always_comb begin
@@ -151,14 +153,24 @@ module ovf_frame_rd
     end
   end
 
+  // A request is staged with its FIFO entry and held until the port takes
+  // it. When its frame ends first, it is withdrawn and its entry undone.
+  // Nothing is pushed while a request is staged, so that entry is the newest.
+  assign stage_killed = (stage_kind_q == KindDesc) ? desc_kill_i : load_kill_i[stage_buffer_q];
+  assign withdraw     = stage_valid_q && !rd_req_ready_i && stage_killed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_q       <= '0;
+      stage_valid_q  <= 1'b0;
+      stage_q        <= '0;
+      stage_kind_q   <= KindDesc;
+      stage_buffer_q <= '0;
     end else if (push) begin
-      stage_valid_q <= 1'b1;
-      stage_q       <= push_req;
-    end else if (rd_req_ready_i) begin
+      stage_valid_q  <= 1'b1;
+      stage_q        <= push_req;
+      stage_kind_q   <= push_entry.kind;
+      stage_buffer_q <= push_entry.buffer;
+    end else if (rd_req_ready_i || withdraw) begin
       stage_valid_q <= 1'b0;
     end
   end
@@ -200,6 +212,8 @@ module ovf_frame_rd
     end else begin
       if (push) begin
         tail_q <= tail_q + 1'b1;
+      end else if (withdraw) begin
+        tail_q <= tail_q - 1'b1;
       end
       if (rd_beat_valid_i && level_q != '0) begin
         beat_q <= pop ? '0 : beat_q + 1'b1;
@@ -207,11 +221,7 @@ module ovf_frame_rd
       if (pop) begin
         head_q <= head_q + 1'b1;
       end
-      if (push && !pop) begin
-        level_q <= level_q + 1'b1;
-      end else if (pop && !push) begin
-        level_q <= level_q - 1'b1;
-      end
+      level_q <= level_q + LevelWidth'(push) - LevelWidth'(pop) - LevelWidth'(withdraw);
     end
   end
 
@@ -279,10 +289,20 @@ module ovf_frame_rd
 
   request_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
-      rd_req_o
-  ))
+                   rd_req_valid_o && !rd_req_ready_i && !stage_killed
+                   |=> rd_req_valid_o && $stable(rd_req_o))
   else $error("read request dropped before it was taken");
+
+  request_withdrawn_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && !rd_req_ready_i && stage_killed |=> !rd_req_valid_o)
+  else $error("read request of an ended frame still offered");
+
+  // The staged burst is not issued, so a beat belongs to an older one
+  beat_issued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_beat_valid_i && stage_valid_q |-> level_q > LevelWidth'(1))
+  else $error("read beat for a burst not yet taken");
 
   request_in_page_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -213,6 +213,9 @@ module tb_frame;
   int     take_cycle        [$];
   longint take_addr         [$];
   int     take_beats        [$];
+  bit     ready_hold;  // the port takes no request
+  bit     last_held;   // the head burst's last beat waits
+  bit     beat_now;    // the next beat goes out without a random gap
   int     beats_after_clear;
   longint refuse_addr;  // burst that the guard refuses, -1 for none
   int     refusals;
@@ -236,7 +239,8 @@ module tb_frame;
       read_refused  <= 1'b0;
       refusals      <= 0;
     end else begin
-      rd_req_ready <= ($urandom_range(99) < ready_percent) && (bursts.size() < MaxPending);
+      rd_req_ready <= ($urandom_range(99) < ready_percent) && (bursts.size() < MaxPending)
+                      && !ready_hold;
       if (rd_req_valid && rd_req_ready && longint'(rd_req.addr) == refuse_addr) begin
         // Refused at the check: error beats in order, and the refusal pulse
         // well ahead of them
@@ -265,7 +269,8 @@ module tb_frame;
         end
       end
       rd_beat_valid <= 1'b0;
-      if (bursts.size() > 0 && bursts[0].due <= cycle && $urandom_range(9) < 8) begin
+      if (bursts.size() > 0 && bursts[0].due <= cycle && (beat_now || $urandom_range(9) < 8)
+          && !(last_held && bursts[0].sent == bursts[0].beats - 1)) begin
         longint word;
         word = (bursts[0].addr >> 3) + longint'(bursts[0].sent);
         rd_beat_valid <= 1'b1;
@@ -954,6 +959,9 @@ module tb_frame;
     latency_low     = 4;
     latency_high    = 12;
     ready_percent   = 70;
+    ready_hold      = 1'b0;
+    last_held       = 1'b0;
+    beat_now        = 1'b0;
     step_delay      = 3;
     grant_at_once   = 1'b0;
     drain_cycles    = 8;
@@ -2115,6 +2123,211 @@ module tb_frame;
     end
   endtask
 
+  // WITHDRAWN REQUESTS
+  // Requests taken from the given cycle on whose address lies in the range
+  function automatic int takes_after(int from, longint first, longint bytes);
+    int count;
+    count = 0;
+    foreach (take_cycle[i]) begin
+      if (take_cycle[i] >= from && take_addr[i] >= first && take_addr[i] < first + bytes) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Sampled one cycle after the end: nothing is offered and the burst FIFO
+  // holds the open bursts only
+  task automatic check_withdrawn(string name);
+    if (rd_req_valid) fail($sformatf("%s: request still offered after the end", name));
+    if (int'(u_dut.u_rd.level_q) != bursts.size()) begin
+      fail($sformatf("%s: burst FIFO holds %0d bursts, %0d are open", name, u_dut.u_rd.level_q,
+                     bursts.size()));
+    end
+  endtask
+
+  // Budget ends a frame while its list is read with every response held
+  // for 1,500 cycles. Three bursts are open and the port takes no more, so
+  // the fourth waits and is withdrawn. No burst of the ended list is taken
+  // later, and the next frame loads its own list into the other buffer.
+  task automatic test_budget_withdraw();
+    string name;
+    int    start;
+    int    ended;
+    name = "budget withdraws a list read";
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35});
+    latency_low  = 1500;
+    latency_high = 1500;
+    base_desc(141, 64'h0001_4000, 200, 64'h0001_8000, 16, 100);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_4000, 200, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(142, 64'h0001_2000, 3, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_2000, 3, -1);
+    push_desc(64'h0001_0040, default_params());
+    start = cycle;
+    while (take_cycle.size() < 4 && cycle - start < 5_000) @(negedge clk);
+    ready_hold = 1'b1;
+    while (u_dut.load_kill == '0 && cycle - start < 10_000) @(negedge clk);
+    ended = cycle;
+    if (!rd_req_valid || rd_req_ready || longint'(rd_req.addr) < 64'h0001_4000
+        || bursts.size() != 3 || u_dut.load_kill == '0) begin
+      fail($sformatf("%s: no list request waits behind three open bursts at the end", name));
+    end
+    @(negedge clk);
+    check_withdrawn(name);
+    repeat (20) @(negedge clk);
+    ready_hold = 1'b0;
+    wait_completions(2, 20_000, name);
+    expect_compl(name, 0, 141, StatusBudget);
+    expect_compl(name, 1, 142, StatusOk);
+    expect_counts(name, 1, 0, 3, 0, 0);
+    if (takes_after(ended, 64'h0001_4000, 200 * 16) != 0) begin
+      fail($sformatf("%s: %0d bursts of the ended list taken after the end", name,
+                     takes_after(ended, 64'h0001_4000, 200 * 16)));
+    end
+    if (takes_after(ended, 64'h0001_2000, 3 * 16) != 1 || load_start_buffer.size() != 2
+        || load_start_buffer[1] == load_start_buffer[0]) begin
+      fail($sformatf("%s: the next list was not read into the other buffer", name));
+    end
+  endtask
+
+  // Soft reset while the next frame's list is read. Three bursts are open,
+  // the oldest holding its last beat, and the fourth request waits at a port
+  // that takes no more. The last beat arrives in the first cycle of the
+  // reset, so the withdrawal meets a pop of the burst FIFO.
+  task automatic test_reset_withdraw_pop();
+    string name;
+    int    start;
+    int    reset_at;
+    name = "soft reset withdraws a list read";
+    reset_bench();
+    preset_tracks('{32, 33, 34, 35});
+    step_delay   = 60;
+    latency_low  = 10;
+    latency_high = 20;
+    base_desc(151, 64'h0001_2000, 5, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 5, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(152, 64'h0001_3000, 150, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 150, -1);
+    push_desc(64'h0001_0040, default_params());
+    base_desc(153, 64'h0001_4000, 2, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0080);
+    push_desc(64'h0001_0080, default_params());
+    start = cycle;
+    while (load_start_cycle.size() < 2 && cycle - start < 5_000) @(negedge clk);
+    last_held = 1'b1;
+    while (takes_after(start, 64'h0001_3000, 150 * 16) < 3 && cycle - start < 10_000) begin
+      @(negedge clk);
+    end
+    ready_hold = 1'b1;
+    while (!(rd_req_valid && bursts.size() == 3 && bursts[0].sent == bursts[0].beats - 1)
+           && cycle - start < 10_000) begin
+      @(negedge clk);
+    end
+    if (!u_dut.u_run.run_valid_q || u_dut.u_run.run_phase_q.name() == "RunBirth") begin
+      fail($sformatf("%s: frame 1 no longer before its BIRTH pass", name));
+    end
+    soft_reset = 1'b1;
+    last_held  = 1'b0;
+    beat_now   = 1'b1;
+    reset_at   = cycle;
+    @(negedge clk);
+    soft_reset = 1'b0;
+    beat_now   = 1'b0;
+    if (!rd_beat_valid || !rd_beat.last || !rd_req_valid || rd_req_ready
+        || u_dut.load_kill == '0) begin
+      fail($sformatf("%s: the end does not meet the last beat of a burst", name));
+    end
+    @(negedge clk);
+    check_withdrawn(name);
+    repeat (20) @(negedge clk);
+    ready_hold = 1'b0;
+    while (soft_reset_busy && cycle - reset_at < 20_000) @(negedge clk);
+    repeat (2) @(posedge clk);
+    if (compl_log.size() != 3) begin
+      fail($sformatf("%s: %0d completions, expected 3", name, compl_log.size()));
+    end
+    expect_compl(name, 0, 151, StatusAborted);
+    expect_compl(name, 1, 152, StatusAborted);
+    expect_compl(name, 2, 0, StatusAborted);
+    if (takes_after(reset_at, 64'h0001_3000, 150 * 16) != 0) begin
+      fail($sformatf("%s: %0d bursts of the dropped list taken after the reset", name,
+                     takes_after(reset_at, 64'h0001_3000, 150 * 16)));
+    end
+    base_desc(154, 64'h0001_4000, 4, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0800);
+    write_dets(64'h0001_4000, 4, -1);
+    push_desc(64'h0001_0800, default_params());
+    wait_completions(4, 10_000, name);
+    expect_compl(name, 3, 154, StatusOk);
+    expect_counts(name, 3, 0, 4, 0, 0);
+  endtask
+
+  // Soft reset while the next frame's descriptor fetch waits at a port that
+  // takes nothing. The fetch is withdrawn, the reset ends without it, and no
+  // descriptor read is taken after the reset.
+  task automatic test_reset_withdraw_desc();
+    string name;
+    int    start;
+    int    reset_at;
+    name = "soft reset withdraws a descriptor fetch";
+    reset_bench();
+    preset_tracks('{32, 33});
+    step_delay   = 60;
+    latency_low  = 10;
+    latency_high = 20;
+    base_desc(161, 64'h0001_2000, 4, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 4, -1);
+    push_desc(64'h0001_0000, default_params());
+    base_desc(162, 64'h0001_3000, 4, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0040);
+    write_dets(64'h0001_3000, 4, -1);
+    push_desc(64'h0001_0040, default_params());
+    // The first descriptor and its list are taken, then the port stops
+    start = cycle;
+    while (take_cycle.size() < 2 && cycle - start < 5_000) @(negedge clk);
+    ready_hold = 1'b1;
+    while (!(rd_req_valid && longint'(rd_req.addr) == 64'h0001_0040)
+           && cycle - start < 10_000) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (!rd_req_valid || !u_dut.desc_busy) fail($sformatf("%s: no fetch waits at the port", name));
+    soft_reset = 1'b1;
+    reset_at   = cycle;
+    @(negedge clk);
+    soft_reset = 1'b0;
+    @(negedge clk);
+    check_withdrawn(name);
+    if (u_dut.desc_busy) fail($sformatf("%s: descriptor read still busy", name));
+    repeat (50) @(negedge clk);
+    ready_hold = 1'b0;
+    while (soft_reset_busy && cycle - reset_at < 20_000) @(negedge clk);
+    repeat (2) @(posedge clk);
+    if (compl_log.size() != 2) begin
+      fail($sformatf("%s: %0d completions, expected 2", name, compl_log.size()));
+    end
+    expect_compl(name, 0, 161, StatusAborted);
+    expect_compl(name, 1, 0, StatusAborted);
+    if (takes_after(reset_at, 64'h0001_0040, 64) != 0) begin
+      fail($sformatf("%s: the descriptor was read after the reset", name));
+    end
+    base_desc(163, 64'h0001_4000, 4, 64'h0001_a000, 16, 0);
+    write_desc(64'h0001_0800);
+    write_dets(64'h0001_4000, 4, -1);
+    push_desc(64'h0001_0800, default_params());
+    wait_completions(3, 10_000, name);
+    expect_compl(name, 2, 163, StatusOk);
+    expect_counts(name, 2, 0, 4, 0, 0);
+  endtask
+
   // WATCHDOG
   initial begin
     #20_000_000;
@@ -2145,6 +2358,9 @@ module tb_frame;
     test_end_with_next();
     test_reset_next_load();
     test_list_page_end();
+    test_budget_withdraw();
+    test_reset_withdraw_pop();
+    test_reset_withdraw_desc();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -21,6 +21,7 @@ bind ovf_frame_rd ovf_frame_rd_check #(
   .rd_req_ready_i   (rd_req_ready_i),
   .rd_beat_valid_i  (rd_beat_valid_i),
   .rd_beat_i        (rd_beat_i),
+  .level_i          (level_q),
   .burst_open_o     (),
   .burst_last_o     ()
 );

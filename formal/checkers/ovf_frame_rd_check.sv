@@ -2,7 +2,8 @@
 module ovf_frame_rd_check
   import ovf_pkg::*, ovf_bus_pkg::*;
 #(
-  parameter int unsigned Depth = AxiMaxOutstanding
+  parameter int unsigned Depth      = AxiMaxOutstanding,
+  parameter int unsigned LevelWidth = $clog2(Depth + 1)
 ) (
   input logic                 clk_i,
   input logic                 rst_ni,
@@ -23,6 +24,7 @@ module ovf_frame_rd_check
   input logic                 rd_req_ready_i,
   input logic                 rd_beat_valid_i,
   input ovf_rd_beat_t         rd_beat_i,
+  input logic [LevelWidth-1:0] level_i,         // bursts in the FIFO of frame_rd
   output logic                burst_open_o,   // a taken burst awaits beats
   output logic                burst_last_o    // the next beat ends it
 );
@@ -40,11 +42,13 @@ module ovf_frame_rd_check
   // A burst enters when its request first shows on the port, which is one
   // cycle after frame_rd queued it, and the cycle of desc_taken_o tells its
   // kind. A list burst belongs to the buffer of the last load_go_i. The port
-  // returns bursts in request order.
+  // returns bursts in request order. A request that leaves the port without
+  // being taken is withdrawn, and it was the newest burst.
   ovf_buffer_t       walk_buffer_q;
   ovf_buffer_t       req_buffer_q;
   logic              req_shown_q;
   logic              req_desc_q;
+  logic              req_killed_q;   // the request shown was not taken and its frame had ended
   logic              load_ended_q;   // a detection burst queued with the error is part of the ended list
   logic              is_desc_q  [Slots];
   ovf_buffer_t       buffer_q   [Slots];
@@ -56,6 +60,7 @@ module ovf_frame_rd_check
 
   logic              arrive;
   logic              take;
+  logic              withdraw;
   logic              beat;
   logic              head_live;
   logic              head_desc;
@@ -67,6 +72,7 @@ module ovf_frame_rd_check
 
   assign arrive    = rd_req_valid_o && !req_shown_q;
   assign take      = rd_req_valid_o && rd_req_ready_i;
+  assign withdraw  = req_shown_q && !rd_req_valid_o;
   assign beat      = rd_beat_valid_i && taken_q != '0;
   assign head_live = !dead_q[0];
   assign head_desc = is_desc_q[0];
@@ -88,9 +94,12 @@ module ovf_frame_rd_check
       req_buffer_q  <= '0;
       req_shown_q   <= 1'b0;
       req_desc_q    <= 1'b0;
+      req_killed_q  <= 1'b0;
       load_ended_q  <= 1'b0;
     end else begin
       req_shown_q  <= rd_req_valid_o && !rd_req_ready_i;
+      req_killed_q <= rd_req_valid_o && !rd_req_ready_i
+                   && (req_desc_q ? desc_kill_i : load_kill_i[req_buffer_q]);
       load_ended_q <= error_ends_load;
       if (load_go_i) begin
         walk_buffer_q <= load_buffer_i;
@@ -154,7 +163,7 @@ module ovf_frame_rd_check
         end
       end
 
-      count_q <= count_q + count_t'(arrive) - count_t'(pop);
+      count_q <= count_q + count_t'(arrive) - count_t'(pop) - count_t'(withdraw);
       taken_q <= taken_q + count_t'(take) - count_t'(pop);
       if (beat) begin
         beat_q <= pop ? '0 : beat_q + 1'b1;
@@ -193,7 +202,9 @@ module ovf_frame_rd_check
   logic load_steered;
   logic error_steered;
   logic shadow_fits;
+  logic withdrawn_on_kill;
   logic in_page;
+  logic level_matches;
 
   assign desc_steered  = desc_beat_valid_o == desc_expected_q
                       && (!desc_expected_q
@@ -203,6 +214,10 @@ module ovf_frame_rd_check
                           || (load_beat_o == data_expected_q && load_beat_buffer_o == buffer_expected_q));
   assign error_steered = load_error_o == error_expected_q;
   assign shadow_fits   = count_q <= count_t'(Depth) && taken_q <= count_q;
+  assign withdrawn_on_kill = withdraw == req_killed_q;
+  // frame_rd counts a burst from its push and drops a withdrawn one at once.
+  // The shadow follows a cycle later, when the port shows either.
+  assign level_matches = count_t'(level_i) == count_q + count_t'(arrive) - count_t'(withdraw);
   assign in_page       = !rd_req_valid_o
                       || RoomWidth'(rd_req_o.addr[PageBits-1:BeatBits]) + RoomWidth'(rd_req_o.beats)
                          <= PageBeats;
@@ -217,7 +232,9 @@ module ovf_frame_rd_check
       assert (load_steered);
       assert (error_steered);
       assert (shadow_fits);
+      assert (withdrawn_on_kill);
       assert (in_page);
+      assert (level_matches);
     end
   end
 `else
@@ -251,9 +268,17 @@ module ovf_frame_rd_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Depth) && taken_q <= count_q)
   else $error("more bursts asked for than the burst FIFO holds");
 
+  withdrawn_on_kill_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw == req_killed_q)
+  else $error("read request withdrawn without an end, or kept after one");
+
   in_page_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_page)
   else $error("read request crosses a 4 KB page");
+
+  level_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> level_matches)
+  else $error("burst FIFO level differs from the bursts asked for");
 `endif
 
 endmodule

@@ -94,6 +94,7 @@ module ovf_frame_rd_fv
     .rd_req_ready_i   (rd_req_ready_i),
     .rd_beat_valid_i  (rd_beat_valid_i),
     .rd_beat_i        (rd_beat),
+    .level_i          (u_rd.level_q),
     .burst_open_o     (burst_open),
     .burst_last_o     (burst_last)
   );
