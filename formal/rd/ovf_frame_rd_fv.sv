@@ -94,6 +94,7 @@ module ovf_frame_rd_fv
     .rd_req_ready_i   (rd_req_ready_i),
     .rd_beat_valid_i  (rd_beat_valid_i),
     .rd_beat_i        (rd_beat),
+    .level_i          (u_rd.level_q),
     .burst_open_o     (burst_open),
     .burst_last_o     (burst_last)
   );
@@ -101,7 +102,8 @@ module ovf_frame_rd_fv
   // PORT AND FRAME CONTROL
   // The port answers bursts in order with the beat count asked for, and a
   // new list starts only once the last one is done. A fetch is left free,
-  // because a soft reset withdraws one that has not been taken.
+  // because a soft reset drops one that frame_rd has not taken. Its address
+  // is aligned, as the frame control checks it before the fetch.
   logic start_q = 1'b1;
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
@@ -112,6 +114,7 @@ module ovf_frame_rd_fv
     end
     assume (!rd_beat_valid_i || burst_open);
     assume (!load_go_i || !load_busy);
+    assume (desc_addr_i[$clog2(DescBytes)-1:0] == '0);
   end
 
 endmodule
