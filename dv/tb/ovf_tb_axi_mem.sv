@@ -1,4 +1,5 @@
-// AXI4 memory model with random latency, backpressure and error injection.
+// AXI4 memory model with random latency, backpressure, error injection and
+// held response channels.
 module ovf_tb_axi_mem
   import ovf_bus_pkg::*;
 #(
@@ -40,6 +41,8 @@ module ovf_tb_axi_mem
   int unsigned latency_max;
   int unsigned stall_percent;
   bit          aw_waits_for_w;  // hold AWREADY until WVALID, as a subordinate may
+  longint unsigned r_held_until;  // RVALID stays low before this cycle
+  longint unsigned b_held_until;  // BVALID stays low before this cycle
   longint unsigned rng;
   error_range_t error_ranges[$];
 
@@ -65,6 +68,8 @@ module ovf_tb_axi_mem
     latency_max = 0;
     stall_percent = 0;
     aw_waits_for_w = 1'b0;
+    r_held_until = 0;
+    b_held_until = 0;
     rng = 64'h9e37_79b9_7f4a_7c15;
     now = 0;
     errors = 0;
@@ -106,6 +111,20 @@ module ovf_tb_axi_mem
       end
     end
     return AxiRespOkay;
+  endfunction
+
+  // HOLDS
+  // RVALID or BVALID stays low for the given cycles from the next one; a
+  // beat already offered is still taken. A hold of 0 cycles ends a hold.
+  // The channels test a hold after their stall draw, so that a run without
+  // holds draws the same random stream as before.
+  task automatic hold(input bit on_write, input longint unsigned cycles);
+    if (on_write) b_held_until = now + cycles + 1;
+    else r_held_until = now + cycles + 1;
+  endtask
+
+  function automatic bit held(input bit on_write);
+    return now < (on_write ? b_held_until : r_held_until);
   endfunction
 
   // CHANNELS
@@ -196,7 +215,7 @@ module ovf_tb_axi_mem
         for (int i = 0; i < NumIds; i++) begin
           if (read_queue[i].size() != 0 && read_queue[i][0].ready <= now) candidates.push_back(i);
         end
-        if (candidates.size() == 0 || stall()) begin
+        if (candidates.size() == 0 || stall() || held(1'b0)) begin
           rsp_q.r_valid <= 1'b0;
         end else begin
           r_id  = candidates[draw()%candidates.size()];
@@ -215,7 +234,7 @@ module ovf_tb_axi_mem
         for (int i = 0; i < NumIds; i++) begin
           if (resp_queue[i].size() != 0 && resp_queue[i][0].ready <= now) candidates.push_back(i);
         end
-        if (candidates.size() == 0 || stall()) begin
+        if (candidates.size() == 0 || stall() || held(1'b1)) begin
           rsp_q.b_valid <= 1'b0;
         end else begin
           b_id = candidates[draw()%candidates.size()];

@@ -170,6 +170,110 @@ module ovf_tb_check
     end
   end
 
+  // ADDRESS WATCHES AND FORBIDDEN RANGES
+  // The command thread arms them. A watch stamps every address handshake
+  // that touches its range. A forbidden range fails every request that
+  // starts in it from its first cycle on, where a request starts in the
+  // first cycle of its VALID.
+  localparam int unsigned Watches = 8;
+
+  typedef struct {
+    bit              on_write;
+    logic [63:0]     low;
+    logic [63:0]     high;
+    longint unsigned from;
+  } addr_rule_t;
+
+  addr_rule_t      watch_rules    [Watches];
+  bit              watch_armed    [Watches];
+  longint unsigned watch_hits     [Watches][$];
+  addr_rule_t      forbidden      [$];
+  longint unsigned now;            // cycles since time 0, never reset
+  longint unsigned last_busy;      // last cycle with a handshake on any channel
+  logic            ar_waiting;
+  logic            aw_waiting;
+
+  initial begin
+    now = 0;
+    last_busy = 0;
+    ar_waiting = 1'b0;
+    aw_waiting = 1'b0;
+    foreach (watch_armed[i]) watch_armed[i] = 1'b0;
+  end
+
+  task automatic watch(input int unsigned index, input bit on_write, input logic [63:0] low,
+                       input logic [63:0] high);
+    watch_rules[index] = '{on_write: on_write, low: low, high: high, from: now};
+    watch_armed[index] = 1'b1;
+    watch_hits[index].delete();
+  endtask
+
+  function automatic int unsigned watch_count(input int unsigned index);
+    return watch_hits[index].size();
+  endfunction
+
+  function automatic longint unsigned watch_hit(input int unsigned index, input int unsigned hit);
+    return watch_hits[index][hit];
+  endfunction
+
+  task automatic forbid(input bit on_write, input logic [63:0] low, input logic [63:0] high,
+                        input longint unsigned grace);
+    forbidden.push_back('{on_write: on_write, low: low, high: high, from: now + grace});
+  endtask
+
+  function automatic bit touches(input addr_rule_t rule, input logic [63:0] addr,
+                                 input logic [7:0] len);
+    return addr <= rule.high && last_byte(addr, len) >= rule.low;
+  endfunction
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin
+    bit          fire;
+    bit          start;
+    logic [ 3:0] id;
+    logic [63:0] addr;
+    logic [ 7:0] len;
+
+    now++;
+    if (rst_ni) begin
+      if (aw_fire || w_fire || (axi_req_i.ar_valid && axi_rsp_i.ar_ready) ||
+          (axi_rsp_i.r_valid && axi_req_i.r_ready) || (axi_rsp_i.b_valid && axi_req_i.b_ready)) begin
+        last_busy = now;
+      end
+      for (int write = 0; write < 2; write++) begin
+        fire  = write != 0 ? aw_fire : axi_req_i.ar_valid && axi_rsp_i.ar_ready;
+        start = write != 0 ? axi_req_i.aw_valid && !aw_waiting : axi_req_i.ar_valid && !ar_waiting;
+        id    = write != 0 ? 4'(axi_req_i.aw.id) : 4'(axi_req_i.ar.id);
+        addr  = write != 0 ? 64'(axi_req_i.aw.addr) : 64'(axi_req_i.ar.addr);
+        len   = write != 0 ? axi_req_i.aw.len : axi_req_i.ar.len;
+        for (int i = 0; i < Watches; i++) begin
+          if (fire && watch_armed[i] && watch_rules[i].on_write == (write != 0) &&
+              touches(watch_rules[i], addr, len)) begin
+            watch_hits[i].push_back(now);
+          end
+        end
+        foreach (forbidden[i]) begin
+          if (start && forbidden[i].on_write == (write != 0) && now >= forbidden[i].from &&
+              touches(forbidden[i], addr, len)) begin
+            note_error($sformatf(
+                       "%s ID %0d at 0x%0h len %0d starts %0d cycles after 0x%0h to 0x%0h was closed",
+                       write != 0 ? "AW" : "AR",
+                       id,
+                       addr,
+                       len,
+                       now - forbidden[i].from,
+                       forbidden[i].low,
+                       forbidden[i].high
+                       ));
+          end
+        end
+      end
+    end
+    ar_waiting = rst_ni && axi_req_i.ar_valid && !axi_rsp_i.ar_ready;
+    aw_waiting = rst_ni && axi_req_i.aw_valid && !axi_rsp_i.aw_ready;
+  end
+  /* verilator lint_on BLKSEQ */
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -412,6 +412,7 @@ module ovf_tb_top
 
   task automatic execute(input string tokens[$], output bit done);
     logic            [63:0] args   [$];
+    logic            [63:0] args_value;
     logic            [31:0] data;
     logic                   slverr;
     longint unsigned        when;
@@ -466,6 +467,122 @@ module ovf_tb_top
         on_write = tokens[3] != "rd";
         resp = tokens[4] == "slverr" ? AxiRespSlverr : AxiRespDecerr;
         u_mem.add_error(low, high, on_read, on_write, resp);
+      end
+
+      // axi_hold r|b CYCLES: RVALID or BVALID low from the next cycle on
+      "axi_hold": begin
+        if (tokens.size() != 3 || !(tokens[1] inside {"r", "b"}) || !to_number(
+                tokens[2], args_value
+            )) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        u_mem.hold(tokens[1] == "b", args_value);
+        log_line($sformatf("HOLD %s %0d %0d", tokens[1], cycle, args_value));
+      end
+
+      // watch INDEX ar|aw LOW HIGH: stamp the address handshakes in a range
+      "watch": begin
+        logic [63:0] low;
+        logic [63:0] high;
+        if (tokens.size() != 5 || !to_number(
+                tokens[1], args_value
+            ) || args_value >= 64'(u_check.Watches) || !(tokens[2] inside {"ar", "aw"}) ||
+                !to_number(
+                tokens[3], low
+            ) || !to_number(
+                tokens[4], high
+            ) || low > high) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        u_check.watch(int'(args_value), tokens[2] == "aw", low, high);
+      end
+
+      // wait_watch INDEX COUNT DELAY LIMIT: until DELAY cycles after the
+      // COUNT-th handshake of a watch
+      "wait_watch": begin
+        longint unsigned hit;
+        if (!get_args(tokens, 4, 0, args) || args[0] >= 64'(u_check.Watches) || args[1] == 0) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        when = cycle;
+        while (64'(u_check.watch_count(int'(args[0]))) < args[1] && cycle - when < args[3]) begin
+          @(posedge clk);
+        end
+        if (64'(u_check.watch_count(int'(args[0]))) < args[1]) begin
+          fail($sformatf("%s: watch %0d has %0d handshakes after %0d cycles, expected %0d", where,
+                         args[0], u_check.watch_count(int'(args[0])), args[3], args[1]));
+          return;
+        end
+        hit = u_check.watch_hit(int'(args[0]), int'(args[1]) - 1);
+        while (u_check.now < hit + args[2]) @(posedge clk);
+        log_line($sformatf("WATCH %0d %0d %0d %0d", args[0], args[1], cycle - (u_check.now - hit),
+                           cycle));
+      end
+
+      // watch_log INDEX: every handshake of a watch, in cycles of the log
+      "watch_log": begin
+        string text;
+        if (!get_args(tokens, 1, 0, args) || args[0] >= 64'(u_check.Watches)) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        text = $sformatf("HITS %0d", args[0]);
+        for (int i = 0; i < int'(u_check.watch_count(int'(args[0]))); i++) begin
+          text = {text, $sformatf(" %0d", cycle - (u_check.now - u_check.watch_hit(int'(args[0]), i)))};
+        end
+        log_line(text);
+      end
+
+      // forbid ar|aw LOW HIGH GRACE: no request may start in a range from
+      // GRACE cycles on
+      "forbid": begin
+        logic [63:0] low;
+        logic [63:0] high;
+        if (tokens.size() != 5 || !(tokens[1] inside {"ar", "aw"}) || !to_number(
+                tokens[2], low
+            ) || !to_number(
+                tokens[3], high
+            ) || !to_number(
+                tokens[4], args_value
+            ) || low > high) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        u_check.forbid(tokens[1] == "aw", low, high, args_value);
+        log_line($sformatf("FORBID %s 0x%0h 0x%0h %0d", tokens[1], low, high,
+                           cycle + args_value));
+      end
+
+      // wait_still CLIENT SPAN LIMIT: until a span in which the client's
+      // ENGINE_CYCLES stays the same and no AXI channel hands over
+      "wait_still": begin
+        logic            [31:0] first_reading;
+        logic            [31:0] last_reading;
+        longint unsigned        start;
+        bit                     still;
+        if (!get_args(tokens, 3, 0, args) || args[0] >= 64'(Clients) || args[1] == 0) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        when  = cycle;
+        still = 1'b0;
+        while (!still && cycle - when < args[2]) begin
+          start = u_check.now;
+          reg_read(client_reg(int'(args[0]), RegEngineCycles), first_reading, slverr);
+          for (logic [63:0] i = 0; i < args[1]; i++) @(posedge clk);
+          reg_read(client_reg(int'(args[0]), RegEngineCycles), last_reading, slverr);
+          if (slverr) fail($sformatf("%s: ENGINE_CYCLES of client %0d refused", where, args[0]));
+          still = first_reading == last_reading && u_check.last_busy < start;
+        end
+        if (!still) begin
+          fail($sformatf("%s: client %0d not still for %0d cycles within %0d", where, args[0],
+                         args[1], args[2]));
+          return;
+        end
+        log_line($sformatf("STILL %0d %0d %0d", args[0], cycle, last_reading));
       end
 
       "mem": begin

@@ -6,6 +6,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "model"))
 import ovf_model as om  # noqa: E402
 import scenarios as sc  # noqa: E402
+import scenarios_late as sl  # noqa: E402
 import scenarios_multi as sm  # noqa: E402
 from scenarios import World, client_reg  # noqa: E402
 from scenarios_buffers import SkipTrials  # noqa: E402
@@ -241,7 +242,9 @@ GROUPS = {
         "reset_soft_sweep": lambda: [soft_sweep()],
         "reset_hard_sweep": lambda: [hard_sweep()],
         "client_errors": lambda: [client_errors()],
+        **sl.GROUPS["resets"],
     },
+    "resets-min": sl.GROUPS["resets-min"],
 }
 
 
