@@ -150,7 +150,8 @@ candidate lists with two detection buffers per client added the DA rows.
        tables, and the next frame's list loads into the buffer that the
        running frame does not use (DA-1, DA-4).
      - ``test-fairshare`` scenes ``fair_small_partition`` (an expected
-       failure in its first window only, see the known issues) and
+       failure in the windows before the client's first completion only, see
+       the known issues) and
        ``fair_small_partition_backlogged``.
    * - R2-3
      - Parameters copied at CHECK depend on how long other clients delay the

@@ -517,8 +517,9 @@ checks of the list apply only when DET_COUNT is not zero, and those of the
 output area only when OUT_CAP is not zero. A negative zero counts as zero,
 not as a negative value. A frame that ends in FETCH or CHECK runs no step, so
 its COMPL5 reads zero. A frame that ends
-with BUDGET or PART_FAULT starts no further burst, except a read already
-offered to the bus and an output record whose burst has already begun. Its
+with BUDGET or PART_FAULT starts no further burst, except a read that the
+AXI manager has already taken for its partition check and an output record
+whose burst has already begun. Its
 output records that have not begun are dropped, and its completion is posted
 only after every read and write it had outstanding has returned. A refused
 track access or output write ends with PART_FAULT both the client's running
@@ -616,7 +617,8 @@ A soft reset of client ``c`` (CTRL[1]) affects that client alone:
 
 1. New pushes are refused at once, and STATUS[1] reads 1.
 2. The client's frame ends at its next step boundary, and no further reads or
-   writes are issued for it.
+   writes are issued for it, except a read that the AXI manager has already
+   taken for its partition check.
 3. Record bursts may still begin until that step boundary. Output records
    whose burst has not begun by then are dropped. The block waits for
    the client's outstanding AXI transfers, including a record burst already

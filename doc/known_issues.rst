@@ -9,20 +9,21 @@ Missed targets
 --------------
 
 * A weight-4 client with a 6-slot partition and 1,024-detection lists falls
-  as much as 8.00 points under its share in the first 20,000-cycle window,
-  against a limit of 5. That window holds the client's first LOAD, which no earlier
-  frame can hide, because its first frame has no track. The figure of that
-  window therefore depends on what the other clients run during the LOAD.
-  In the scene ``fair_small_partition`` of ``make test-fairshare`` (an
-  expected failure) the client falls 5.96 points under its share. The same
-  partition, weights and lists beside three clients running 40-track frames
-  with 20 further detections gave -5.58 to -8.00 points in that window, and
-  every later window stayed within 2.6 points. These figures were observed
-  in runs with those frames of the other clients, which no make target
-  holds. The same frames as in ``fair_small_partition``, with that client
-  started ahead of the others, stay within 2.35 points
-  (``fair_small_partition_backlogged``). The shorter GATE, ASSOC and BIRTH
-  steps of this release moved the scene's first figure from -5.52 to -5.96.
+  as much as 8.00 points under its share in the 20,000-cycle windows that
+  start before its first completion, against a limit of 5. Those windows
+  hold the client's first LOAD, which no earlier frame can hide, because its
+  first frame has no track. Their figure therefore depends on what the other
+  clients run during the LOAD. In the scene ``fair_small_partition`` of
+  ``make test-fairshare`` (an expected failure of that check alone) the
+  windows from cycles 590 and 1,090 fall 5.96 and 5.92 points under the
+  share, and every window after the first completion stays within 2.37
+  points. The same partition, weights and lists beside three clients
+  running 40-track frames with 20 further detections gave -5.58 to -8.00
+  points in the first window, and every later window stayed within 2.6
+  points. These figures were observed in runs with those frames of the
+  other clients, which no make target holds. The same frames as in
+  ``fair_small_partition``, with that client started ahead of the others,
+  stay within 2.35 points (``fair_small_partition_backlogged``).
 
 Layout
 ------
