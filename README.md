@@ -92,14 +92,14 @@ and the `softfloatpy` package.
 | `make lint` | Verilator `-Wall` and slang on each shipped build and on the 3/100/300 check build, and the freshness checks of the three generated packages, then `lint-rdp` |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net, then `elab-rdp` |
 | `make formal` | unbounded proofs of the partition guard, the track manager's partition check and port waits, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant (at two and at four clients), with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
-| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets`, with the expected failures listed in `dv/tests/known_failures.txt`, and the range-Doppler tests below |
+| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets` (also the scenes that hold read data or write responses while a frame ends by BUDGET or soft reset, on the default and the 1/64/256 builds), with the expected failures listed in `dv/tests/known_failures.txt`, and the range-Doppler tests below |
 | `make coverage` | runs `make test`, then merges the line, branch and cover-point data of its runs and checks them against the test plan (`doc/test_plan.rst`) |
 | `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time, and `mutants-rdp` |
 | `make steps` | the largest engine step of each kind in four top-level scenes against the specification's step budgets (outside CI) |
-| `make synth` | synthesis of the full-size build and timing before placement (outside CI) |
+| `make synth` | synthesis of the full-size build and timing before placement, failing on negative setup slack or a failing endpoint (outside CI) |
 | `make synth-min` | the same for the smallest build (1 client, 64 tracks, 256 detections), whose netlist the gate-level checks read (outside CI) |
 | `make gl` | Icarus on the `synth-min` netlist with the PDK's cell and SRAM models: reset from unknown flops, and the scene `gl_min_short` against the float64 model (outside CI) |
-| `make pnr` | layout of single units at full size (`ovf_lane`, `ovf_part_guard`, `ovf_sched`, `ovf_track_mgr`, `ovf_gate_match`) from `syn/config.mk` and `syn/unit.sdc`, then `syn/pnr_report.py` over their reports (outside CI) |
+| `make pnr` | layout of single units at full size (`ovf_lane`, `ovf_part_guard`, `ovf_sched`, `ovf_track_mgr`, `ovf_gate_match`, `ovf_apb_regs`, `ovf_client_queue`, `ovf_axi_mgr`, `ovf_frame_ctl`, `ovf_det_store`) from `syn/config.mk` and `syn/unit.sdc`, then `syn/pnr_report.py` over their reports (outside CI). The measurement unit, the matrix engine apart from its lanes, the gate unit apart from its matching unit and the top level's own logic are not among them (see the known issues) |
 
 ## Release status
 
@@ -322,9 +322,10 @@ The range-Doppler engine runs under the same test command as the tracker.
 | `make test-rdp` | 27 top-level scenes on each of the three builds against the model, every output buffer and completion compared bit for bit, with AXI latency drawn from 20 to 60 cycles a burst and a 20% chance that a ready or valid is withheld, and a bus monitor (part of `make test`) |
 | `make test-rdp-perf` | the frame-time figures (part of `make test`) |
 | `make test-rdp-bound` | every completion of a mixed set of good, malformed, failing and aborted frames against the specification's completion bound (part of `make test`) |
+| `make test-rdp-netlist` | the FFT butterfly and the twiddle multiplier synthesized by Yosys through `read_slang`, the front end of `make synth-rdp`, and simulated against their RTL on edge and random vectors (part of `make test`) |
 | `make formal-rdp` | unbounded proofs of the AXI manager (bursts inside the window, at most 16 beats and within 4 KB, an AW only with all its W beats held, W order and WLAST, WSTRB zero only after an error or stop, outstanding counts, read buffer room reserved before each AR) and of the descriptor and completion queues (order, one completion a frame, reservation) (part of `make formal`) |
 | `make mutants-rdp` | the 30 rows of `dv/rdp/mutants/table.tsv`, each against its unit test or the default build's scenes (`test-rdp-mutant`) (part of `make mutants`) |
-| `make synth-rdp` | synthesis of the default build and timing before placement (outside CI) |
+| `make synth-rdp` | synthesis of the default build and timing before placement, failing like `make synth` (outside CI) |
 
 ### Results
 
