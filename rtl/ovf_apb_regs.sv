@@ -9,8 +9,7 @@ module ovf_apb_regs
   localparam int unsigned WeightWidth  = 4
 ) (
   input  logic                               clk_i,
-  // The reset also drives PREADY, so that no access completes while the
-  // registers are in reset
+  // The reset also drives PREADY, so no access completes during reset
   /* verilator lint_off SYNCASYNCNET */
   input  logic                               rst_ni,
   /* verilator lint_on SYNCASYNCNET */

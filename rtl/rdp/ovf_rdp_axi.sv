@@ -7,8 +7,7 @@ module ovf_rdp_axi
   parameter type          axi_rsp_t = ovf_axi_rsp_t
 ) (
   input  logic                            clk_i,
-  // The reset also drives RREADY and BREADY and gates the R and B valids, so
-  // that no response is taken while the manager is in reset
+  // The reset also drives RREADY and BREADY and gates the R and B valids
   /* verilator lint_off SYNCASYNCNET */
   input  logic                            rst_ni,
   /* verilator lint_on SYNCASYNCNET */

@@ -10,8 +10,7 @@ module ovf_rdp_regs
   localparam int unsigned IndexWidth = MaxFftLog
 ) (
   input  logic                  clk_i,
-  // The reset also drives PREADY, so that no access completes while the
-  // registers are in reset
+  // The reset also drives PREADY, so no access completes during reset
   /* verilator lint_off SYNCASYNCNET */
   input  logic                  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
