@@ -206,12 +206,14 @@ module ovf_frame_end
   // output buffer drops the records it has not started. Records of a
   // draining frame are kept until it completes, unless a fault ended it.
   // A faulted drain drops its queued records at once, or once the running
-  // frame has stopped at its step boundary.
+  // frame has stopped at its step boundary. Every clear is taken in the
+  // cycle of that boundary, so an early end, a faulted drain and a soft
+  // reset all reach the output buffer in the cycle after it.
   assign end_clear = reset_idle && !drain_valid_q
                   && (end_enter_i || (run_valid_i && run_ended_i && end_state_q == EndWait));
   assign drain_clear = reset_idle && drain_valid_q && drain_fault_q && !drain_cleared_q
-                    && (!run_valid_i || run_ended_i);
-  assign reset_clear = reset_state_q == ResetStop && (!run_valid_i || run_ended_i);
+                    && (!run_valid_i || run_ended_i || end_enter_i);
+  assign reset_clear = reset_state_q == ResetStop && (!run_valid_i || run_ended_i || end_enter_i);
 
   // An early end clears the ended frame's buffer only, so a list already
   // loaded for the next frame survives. A draining frame no longer owns a
@@ -308,7 +310,7 @@ module ovf_frame_end
           end
         end
         ResetStop: begin
-          if (!run_valid_i || run_ended_i) begin
+          if (!run_valid_i || run_ended_i || end_enter_i) begin
             reset_state_q <= ResetWait;
           end
         end
