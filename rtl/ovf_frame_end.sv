@@ -381,6 +381,11 @@ module ovf_frame_end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    post_run || post_reset |-> out_idle_i && !wr_outstanding_i)
   else $error("early completion with transfers outstanding");
+
+  reset_clear_at_boundary_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reset_state_q == ResetStop && end_enter_i |=> client_clear_o)
+  else $error("soft reset clear later than the step boundary");
 `endif
 
 endmodule
