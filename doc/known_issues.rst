@@ -162,6 +162,21 @@ Not yet done
 Verification gaps
 -----------------
 
+* A read or record request that a client withdraws when its frame ends is
+  checked by assertions on the client side only (``ovf_frame_rd`` and
+  ``ovf_track_out``, and the read proof ``make prove-rd``). The AXI
+  manager's own check that a waiting request is held now accepts a request
+  that disappears, so it would no longer see a client that drops a request
+  without cause. The writer of the output records has no proof, because the
+  track proof stubs it.
+* Yosys with ``read_slang`` types a bit-select or part-select of a value of
+  a signed named type (a signed typedef, or a struct field of one) as
+  signed and sign-extends it in a wider context, although such a select is
+  unsigned in SystemVerilog. The RTL zero-extends each such select with a
+  concatenation. ``make test-rdp-netlist`` simulates the netlists of the
+  FFT butterfly and the twiddle multiplier against their RTL. The other
+  units are checked against this hazard by a scan of the elaborated
+  selects, which is not part of the flow, and by no netlist simulation.
 * The association one-to-one proofs (``make prove-assoc`` and
   ``prove-assoc4``) let another client start a pass or be cleared in any cycle
   of an ASSOC step, and assume this only of the step's own client, whose frame
