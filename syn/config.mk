@@ -66,6 +66,10 @@ export IO_PLACER_V = Metal2 Metal4
 # registers the macro read data before the store's outputs
 ifeq ($(OVF_TOP),ovf_det_store)
 export VERILOG_TOP_PARAMS = ReadLatency 2
+# The incremental global route after the repair on global route parasitics
+# stops on an internal router error (GRT-0183) in this unit. The repairs of
+# clock tree synthesis stand, and the corner timing after route is the check.
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 # Units built around SRAM macros. The utilization counts the macros, which
