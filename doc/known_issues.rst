@@ -121,7 +121,7 @@ Weaknesses
   first, would give client 2 slots 66 to 99, so its wording should say
   which is meant.
 * The synthesized design is about four times the 150,000 cells that the plan
-  expected (623,096), mostly in the matrix engine and in the frame control
+  expected (632,537), mostly in the matrix engine and in the frame control
   of four clients with two frame contexts each (``make synth``, cells by unit
   in the README).
 

@@ -162,33 +162,28 @@ in its four scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60
 with fewer, ASSOC 2.67 cycles a proposal over all steps, UPDATE 163 with a hit
 and 6 without, BIRTH 46 a step and 50 from one birth's start to the next.
 
-`make synth` of the full-size build, from the RTL at commit 03179f9, maps to 623,096 cells and 102 SRAM macros (20
-of 1P 1024x64, 14 of 1P 2048x64, 64 of 1P 64x64 for the range marks, 4 of
-2P 256x32) in 26.4 mm². The worst setup slack before placement at the slow
-corner is +1.289 ns, on the APB read data path from port to port, with no
-failing endpoint. The later RTL changes were not synthesized at full size:
-the birth search's padding and count register, and the shared modules of
-the AXI managers and of the SRAM wrappers, which replace code of the same
-cycle behaviour and pass the same tests. Nor was the one mark RAM for both
-buffers of a client, which takes the range marks from 64 to 32 macros of
-1P 64x64 (70 macros in all, counted by Yosys on the full build read with
-`SYNTHESIS` defined). Its mark writes wait a cycle behind a GATE mark read,
-and the GATE steps are unchanged. The matching unit's free-slot search,
-now registered per group of 32 with the group picked from flops, was not
-synthesized at full size either. Full-size synthesis and `make gl` were not
-rerun on the final RTL.
+`make synth` of the full-size build, from the RTL at commit 1f6b701, maps
+to 632,537 cells and 70 SRAM macros (20 of 1P 1024x64, 14 of 1P 2048x64, 32
+of 1P 64x64 for the range marks, 4 of 2P 256x32) in 24.9 mm². The worst
+setup slack before placement at the slow corner is +1.289 ns, on the APB read
+data path from port to port, with no failing endpoint and a TNS of 0. The
+paths from `rst_ni` to PREADY and the AXI readies are timed, and only those
+to the flops' reset pins are left out. The later change that clears a client
+in the cycle of its step boundary on a soft reset (three terms of
+`ovf_frame_end`) was not synthesized at full size, and `make gl` was not
+rerun on any netlist of this release (see Gate level).
 
 | unit | cells |
 |---|---|
-| matrix engine | 193,514 |
-| frame control | 148,843 |
-| gating and association | 111,382 |
+| matrix engine | 193,038 |
+| frame control | 144,444 |
+| gating and association | 114,603 |
 | measurement unit | 68,812 |
-| host interface | 38,617 |
-| track manager | 29,205 |
-| partition guard | 10,723 |
+| host interface | 38,443 |
+| track manager | 29,311 |
+| partition guard | 10,892 |
 | scheduler | 6,276 |
-| memories and common | 15,724 |
+| memories and common | 26,718 |
 
 ### Layout
 
