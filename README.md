@@ -167,8 +167,8 @@ to 632,537 cells and 70 SRAM macros (20 of 1P 1024x64, 14 of 1P 2048x64, 32
 of 1P 64x64 for the range marks, 4 of 2P 256x32) in 24.9 mm². The worst
 setup slack before placement at the slow corner is +1.289 ns, on the APB read
 data path from port to port, with no failing endpoint and a TNS of 0. The
-paths from `rst_ni` to PREADY and the AXI readies are timed, and only those
-to the flops' reset pins are left out. The later change that clears a client
+paths from `rst_ni` to PREADY, RREADY and BREADY are timed, at +3.849 ns,
+and only those to the flops' reset pins are left out. The later change that clears a client
 in the cycle of its step boundary on a soft reset (three terms of
 `ovf_frame_end`) was not synthesized at full size, and `make gl` was not
 rerun on any netlist of this release (see Gate level).
