@@ -126,10 +126,11 @@ Features
        ``iso_wide``; ``test-fairshare``
      - ``preempt_cg.cp_kind`` (every step kind)
    * - AXI manager: bursts of at most 16 beats, split at 4 KB, outstanding
-       limits, R steering
+       limits, R steering. List bursts of the frame control end at the 4 KB
+       page, so the split is used by the unit test only
      - ``test-unit`` ``tb_axi_mgr``; ``test-ends`` ``ends_min_far``,
-       ``ends_mixed_far``
-     - ``c_read_split_at_4kb``
+       ``ends_mixed_far``; ``test-resets`` ``late_budget_list_48``
+     - ``c_read_short_at_page_end`` (``c_read_split_at_4kb`` excluded)
    * - Isolation: bit-identical output and latency beside three flooding
        and faulting clients
      - ``test-multi`` ``iso_equal``, ``iso_wide``

@@ -346,6 +346,7 @@ module ovf_tb_cover
   logic                      compl_full;
   logic                      others_busy;
   logic                      read_split;
+  logic                      read_page_end;
   real                       azimuth_step;
 
   always_comb begin
@@ -353,6 +354,7 @@ module ovf_tb_cover
     compl_full  = 1'b0;
     others_busy = 1'b0;
     read_split  = 1'b0;
+    read_page_end = 1'b0;
     for (int c = 0; c < Clients; c++) begin
       desc_full  |= ovf_tb_top.u_dut.desc_level[c] == 3'(Cfg.DescQueueDepth);
       compl_full |= ovf_tb_top.u_dut.compl_level[c] == 3'(Cfg.ComplQueueDepth);
@@ -360,6 +362,10 @@ module ovf_tb_cover
       read_split |= ovf_tb_top.u_dut.rd_req_valid[c] && ovf_tb_top.u_dut.rd_req_ready[c]
                  && 13'(ovf_tb_top.u_dut.rd_req[c].addr[11:0])
                     + 13'({ovf_tb_top.u_dut.rd_req[c].beats, 3'b000}) > 13'h1000;
+      read_page_end |= ovf_tb_top.u_dut.rd_req_valid[c] && ovf_tb_top.u_dut.rd_req_ready[c]
+                    && ovf_tb_top.u_dut.rd_req[c].beats != 5'(AxiMaxBurstBeats)
+                    && 13'(ovf_tb_top.u_dut.rd_req[c].addr[11:0])
+                       + 13'({ovf_tb_top.u_dut.rd_req[c].beats, 3'b000}) == 13'h1000;
     end
     azimuth_step = binary32_value(ovf_tb_top.u_dut.res_req.z[1])
                  - binary32_value(ovf_tb_top.u_dut.res_req.h[1]);
@@ -377,6 +383,9 @@ module ovf_tb_cover
 
   c_read_split_at_4kb :
   cover property (@(posedge clk_i) disable iff (!rst_ni) read_split);
+
+  c_read_short_at_page_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_page_end);
 
   c_azimuth_across_plus_pi :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
