@@ -28,12 +28,53 @@ Missed targets
 Layout
 ------
 
-``make pnr`` passes on ``ovf_sched`` only. The other four units were laid
-out at least twice each, and none reached the end of the flow before the
-release was cut, so each is a listed miss with the best figure of its runs.
-Unless a stage is named, the slacks are the corner timing of the last
-finished stage with parasitics estimated from global route or placement,
-worst setup and hold slack in ns at the slow and fast corners.
+``make pnr`` passes on ``ovf_sched`` only. The requirement that the block
+be laid out whole or unit by unit, with separate minimum and maximum port
+delays, is a listed miss: the measurement unit, the matrix engine apart from
+its lanes, the gate unit apart from its matching unit and the top level's
+own logic are in no layout run, ``ovf_frame_ctl`` is in ``make pnr`` but
+has not been run, and no other unit reached the end of the flow before the
+release was cut. Each is listed with the best figure of its runs. Unless a
+stage is named, the slacks are the corner timing of the last finished stage
+with parasitics estimated from global route or placement, worst setup and
+hold slack in ns at the slow and fast corners. The frame control and the
+track manager hold the RTL changes of this release, and neither was laid
+out after them.
+
+* ``ovf_apb_regs``, first layout: global route finished with slow setup
+  -2.206 (total -67.7), slow hold +0.741, fast setup +0.328 and fast hold
+  +0.198, 16,852 instances of which 2,946 are hold buffers. The failing
+  paths run from PADDR to PRDATA through the read multiplexer, which is
+  combinational from port to port. ``syn/unit.sdc`` gives such a path 20%
+  of the period, as for two units of the block, although these ports face
+  the chip's APB, for which ``syn/ovf.sdc`` leaves a third of the period
+  on each side. ``make synth`` times the same path at +1.289 under
+  ``syn/ovf.sdc``. A constraint file for the units with block ports is not
+  written.
+* ``ovf_axi_mgr``, first layout: global route finished with slow setup
+  -1.453 (total -156.3), slow hold +0.709, fast setup +0.715 and fast hold
+  +0.197, 9,348 instances. The failing paths run from a frame control's read
+  request (``rd_req_i``) through the 4 KB split and the arbiter to the copy
+  of the check slot that the partition guard loads (``rd_chk_next_addr_o``),
+  combinational in the manager, so they have 20% of the period here. The
+  whole path is timed by ``make synth`` and meets it there. Detailed route
+  was at 20% of its first iteration when it was stopped.
+* ``ovf_client_queue``, first layout: global route finished with slow setup
+  +0.221, slow hold +0.835, fast setup +1.407 and fast hold +0.217, 14,262
+  instances of which 4,601 are hold buffers, because nearly every storage
+  flop loads straight from a unit input. Hold repair needed more buffers
+  than the resizer's default cap of 20% more instances, which
+  ``syn/repair_cap.tcl`` raises for every unit.
+* ``ovf_det_store``: the first run stopped in the incremental global route
+  after the repair on global route parasitics, with an internal router error
+  (GRT-0183, heap underflow in the 3D maze route) and no overflow. The
+  second run, without that repair, was stopped in global route. Clock tree
+  synthesis had inserted 3,516 hold buffers.
+* ``ovf_lane`` and ``ovf_part_guard`` were laid out a sixth time from the
+  same RTL and constraints as the fifth runs below. They reached detailed
+  route again with slow setup +0.179 and +0.061 and fast hold +0.203 and
+  +0.202 after global route, and were stopped after 106 and 113 minutes of
+  its first iteration (40% with 16,554 violations and 90% with 11,119).
 
 * ``ovf_lane``, fifth run, from the tracker RTL and constraints of commit
   0a6f97e (port delays counted from a clock pin of the unit's own tree, pins
@@ -155,6 +196,11 @@ Not yet done
   256 detections keeps its mark rows in flops (8 rows of 512 bits for each
   buffer). Larger builds put the rows of both buffers in one RAM of macros,
   which these unit builds replace with the behavioural RAM model.
+* ``make synth-min`` and ``make gl`` were not run on the RTL of this
+  release. Their last passing run was on the netlist of commit e2fc96c,
+  before the changes to the frame control's reads, the output record
+  writer and the soft reset clear. The full-size ``make synth`` of this
+  release was run (commit 1f6b701, without the soft reset clear change).
 * The gate-level checks (``make gl``) run on the smallest build only. The
   harness drives one client and one short scene, and it runs without the
   cell timing (``-gno-specify``).
@@ -223,11 +269,11 @@ corruption or hang is known. Its closure work is not yet done: coverage of
 its RTL, its layout and the gate-level checks.
 
 * The engine misses the plan's size of under 100,000 cells beside its
-  macros. ``make synth-rdp`` of the default build (commit a73ee77) gives
-  235,036 cells beside 45 macros, after a first run at 285,030 that kept the
+  macros. ``make synth-rdp`` of the default build (commit 1f6b701) gives
+  234,442 cells beside 45 macros, after a first run at 285,030 that kept the
   FFT's smaller delay lines and the Doppler window table in flops. The window
-  and FFT take 76,825 cells (about 49,400 of them in the four twiddle
-  multipliers), the CFAR 72,575, the sequencer 32,686 and the AXI manager
+  and FFT take 76,186 cells (about 49,400 of them in the four twiddle
+  multipliers at commit a73ee77), the CFAR 72,575, the sequencer 32,686 and the AXI manager
   30,482, whose three write-stream FIFOs of 32 beats stay in flops. A
   complex multiply of three real products instead of four would save about
   9,000 cells with bit-identical results and is not made.
@@ -244,9 +290,6 @@ its RTL, its layout and the gate-level checks.
   every frame that writes a buffer the write responses already make the end
   exact. Only a Doppler pass that writes nothing relies on the idle flags
   alone.
-* PREADY, RREADY and BREADY follow ``rst_ni`` through no flop, so the paths
-  from the reset port to those outputs are not timed before placement
-  (``make synth-rdp`` reports them as unconstrained endpoints).
 * Before clock tree synthesis, hold at the slow corner with ideal clocks is
   -0.896 ns on 2,618 endpoints, worst on the AXI read data that go from the
   port straight to the read buffer macro. This is not part of the timing

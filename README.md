@@ -103,13 +103,12 @@ and the `softfloatpy` package.
 
 ## Release status
 
-Release 1.0 of the tracker waits on layout. Every feature is in the RTL,
-every top-level suite passes with the one expected failure listed in the
-known issues, and no data corruption or hang is known, but `make pnr`
-closes on `ovf_sched` only. The lane and the partition guard reach
-detailed route with positive setup and hold slack at both corners after
-global route, and the matching unit and the track manager have not yet
-finished a run (see Layout below). The range-Doppler engine is feature
+Release 1.0 of the tracker waits on layout and on the gate-level checks.
+Every feature is in the RTL, every top-level suite passes with the one
+expected failure listed in the known issues, and no data corruption or hang
+is known, but `make pnr` closes on `ovf_sched` only, several units are not
+laid out at all, and `make gl` was not rerun on a netlist of this release
+(see Layout and Gate level below). The range-Doppler engine is feature
 complete and tested at its top level, with its coverage, layout and
 gate-level checks still to come (see its own section).
 
@@ -187,43 +186,51 @@ rerun on any netlist of this release (see Gate level).
 
 ### Layout
 
-`make pnr` passes on `ovf_sched`: every net routed, no router DRC
+`make pnr` passes on `ovf_sched` only: every net routed, no router DRC
 violation and positive setup and hold slack at the slow and fast corners
-(`syn/pnr_report.py` on the run of `pnr-sched`). The other four units have
-not finished the flow. The lane and the partition guard were laid out a
-fifth time from the tracker RTL and constraints of commit 0a6f97e, with the
-unit ports timed from a clock pin of the unit's own tree, pins on two
-layers of each edge and the guard's hold repaired to the common 0.2 ns
-margin. Both were still in the first iteration of detailed route after an
-hour (the lane at 60% with 8,015 violations, the guard at 80% with 10,426)
-when this release was cut. The matching unit and the track manager were
-laid out from the RTL before the birth search's count register and the
-shared SRAM tiling modules, and were not laid out again after their
-changes of this release (the registered free-slot search and a macro
-placement file for the track manager). The table gives the stage each run
-reached and its corner timing, worst slack and total negative slack in ns,
-from the routed database for `ovf_sched` and with parasitics estimated from
-global route or placement for the others (`syn/pnr_sta.tcl` and the same
-commands on the last finished stage). The known issues give the earlier
-runs and what each unit needs next.
+(`syn/pnr_report.py` on the run of `pnr-sched`). The requirement that the
+tracker be laid out whole or unit by unit is a listed miss. Of its units,
+`make pnr` now holds ten, and the measurement unit, the matrix engine apart
+from its lanes, the gate unit apart from its matching unit and the top
+level's own logic are in none. `ovf_frame_ctl` has not been run, and the
+matching unit and the track manager were last laid out before the changes
+of their RTL that the known issues name.
+
+In this release the host units and the detection store were laid out for
+the first time, and the lane and the partition guard a sixth time, all from
+the RTL of commit d03352b, whose lane, guard, host units and detection store
+differ from this release in comments and assertions only, on a machine
+shared with synthesis and the test suites. Each run was stopped when this
+release was cut. The table gives the stage each
+unit reached in its best run and its corner timing, worst slack and total
+negative slack in ns, from the routed database for `ovf_sched` and with
+parasitics estimated from global route or placement for the others
+(`syn/pnr_sta.tcl`, and the same commands on the last finished stage).
 
 | unit | stage reached | cells | slow setup | slow hold | fast setup | fast hold |
 |---|---|---|---|---|---|---|
 | `ovf_sched` | finished: 6,900 nets routed, 0 DRC, 45.5% utilization | 6,713 | +0.101 / 0 | +0.662 / 0 | +1.378 / 0 | +0.143 / 0 |
 | `ovf_lane` | global route, stopped in detailed route (2,999 hold buffers) | 24,226 | +0.502 / 0 | +0.711 / 0 | +4.498 / 0 | +0.200 / 0 |
 | `ovf_part_guard` | global route, stopped in detailed route (1,975 hold buffers, 0.2 ns margin) | 14,039 | +0.271 / 0 | +0.687 / 0 | +1.510 / 0 | +0.199 / 0 |
+| `ovf_client_queue` | global route, in detailed route (4,601 hold buffers) | 14,262 | +0.221 / 0 | +0.835 / 0 | +1.407 / 0 | +0.217 / 0 |
+| `ovf_axi_mgr` | global route, stopped in detailed route (1,535 hold buffers) | 9,348 | -1.453 / -156.3 | +0.709 / 0 | +0.715 / 0 | +0.197 / 0 |
+| `ovf_apb_regs` | global route, stopped at the start of detailed route (2,946 hold buffers) | 16,852 | -2.206 / -67.7 | +0.741 / 0 | +0.328 / 0 | +0.198 / 0 |
+| `ovf_det_store` | clock tree (3,516 hold buffers), stopped in global route | | | | | |
 | `ovf_gate_match` | clock tree, hold repair incomplete, stopped in global route | 82,753 | -1.015 / -18.4 | -0.959 / -20.8 | +3.952 / 0 | -0.783 / -91.6 |
 | `ovf_track_mgr` | placement, stopped in the hold repair of clock tree synthesis | | -0.159 after setup repair | -2.696 before hold repair | | |
 
 The cell counts of the unfinished units are instances, tap and tie cells
-included. The `ovf_track_mgr` figures come from the log of its timing
-repair, which still timed the unit's ports with the 0.20 ns port clock
-latency that these runs tried (see the known issues).
+included. The lane and guard rows are their fifth runs, whose slacks after
+global route were the better ones. The `ovf_track_mgr` figures come from the
+log of its timing repair, which still timed the unit's ports with the 0.20
+ns port clock latency that these runs tried (see the known issues).
 
 ### Gate level
 
-`make synth-min` maps the smallest build, from the RTL of this release
-(commit e2fc96c), to 416,607 cells and 10 SRAM macros with a worst setup
+`make synth-min` and `make gl` were not run on the RTL of this release,
+whose frame control, track manager and range-Doppler butterfly changed. The
+figures below are those of the earlier RTL of commit e2fc96c. `make
+synth-min` mapped the smallest build, from that RTL, to 416,607 cells and 10 SRAM macros with a worst setup
 slack before placement of +1.797 ns. On that netlist `make gl` passed both
 checks. All 9 control outputs of the top (PREADY, PSLVERR, the AXI valids
 and readies, WLAST and the interrupt) were known in each of the 201 cycles
@@ -346,14 +353,16 @@ withheld.
 | proofs of the AXI manager and the queues | all pass, unbounded, the read side at 64 beats and 8 bursts | | `formal-rdp` |
 | mutants, 30 rows | 28 killed, r04 and r16 proved equivalent by eqy | no survivor | `mutants-rdp` |
 
-`make synth-rdp` of the default build (commit a73ee77) maps to 235,036 cells
-beside 45 SRAM macros in 8.95 mm², against a plan of under 100,000 cells
+`make synth-rdp` of the default build (commit 1f6b701) maps to 234,442 cells
+beside 45 SRAM macros in 8.94 mm², against a plan of under 100,000 cells
 (a listed miss). The worst setup slack before placement at the slow corner is
-+1.803 ns, on the APB read path from port to port, with no failing endpoint.
++1.803 ns, on the APB read path from port to port, with no failing endpoint
+and a TNS of 0. The paths from `rst_ni` to PREADY, RREADY and BREADY are
+timed there too.
 
 | unit | cells |
 |---|---|
-| window and FFT | 76,825 |
+| window and FFT | 76,186 |
 | CFAR and detection list | 72,575 |
 | sequencer | 32,686 |
 | AXI manager | 30,482 |
