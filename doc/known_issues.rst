@@ -23,7 +23,7 @@ Missed targets
   points. These figures were observed in runs with those frames of the
   other clients, which no make target holds. The same frames as in
   ``fair_small_partition``, with that client started ahead of the others,
-  stay within 2.35 points (``fair_small_partition_backlogged``).
+  stay within 2.32 points (``fair_small_partition_backlogged``).
 
 Layout
 ------

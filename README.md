@@ -117,8 +117,10 @@ gate-level checks still to come (see its own section).
 Each figure names the make target that measured it. Targets are the
 customer's figures or the specification's step budgets (section Frame time).
 The simulation, coverage, formal and mutant figures come from one run of
-`.ci/run` on a clean clone of commit afd9b16, which took 24 minutes 39
-seconds on an 8-core machine that ran nothing else. The frame-time scenes of `test-perf` run one client with an AXI latency
+`.ci/run` on a clean clone of commit c618508, on an 8-core machine that also
+ran synthesis and layouts, so its time is not given. A later run on commit
+f0a113f, whose RTL is the same and whose cover points changed, passed every
+check as well. The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
@@ -129,16 +131,16 @@ that a ready or a response valid is withheld.
 | measurement call latency, MODEL / RSQRT / RECIP / SINCOS | 43 / 13 / 13 / 23 cycles | 48 / 16 / 16 / 40 | `test-meas` |
 | end-to-end scenarios against the float64 model | 19 scenarios, worst position error 0.022 mm | 1 cm | `test-e2e` |
 | parameter ends (1/64/256, 4/64/256 and 3/100/300 builds) | 9 scenarios, worst position error 0.022 mm | 1 cm | `test-ends` |
-| frame of 256 tracks and 1,024 detections, spread / clustered ranges | 132,551 / 137,960 cycles | 200,000 | `test-perf` |
-| the same, 32 groups of 8 / 8 groups of 32 contending tracks | 141,521 / 147,974 cycles | 200,000 | `test-perf` |
-| the same, all tracks in one window of 32 detections (7,696 proposals) | 121,334 cycles | 200,000 | `test-perf` |
+| frame of 256 tracks and 1,024 detections, spread / clustered ranges | 132,579 / 137,960 cycles | 200,000 | `test-perf` |
+| the same, 32 groups of 8 / 8 groups of 32 contending tracks | 141,521 / 147,932 cycles | 200,000 | `test-perf` |
+| the same, all tracks in one window of 32 detections (7,696 proposals) | 121,292 cycles | 200,000 | `test-perf` |
 | the same, every track hitting after a chain of 6,016 proposals, without and with 512 births | 151,395 / 162,136 cycles | 200,000 | `test-perf` |
-| the same, every GATE window starting just past a fence, without and with 512 births | 141,912 / 152,620 cycles | 200,000 | `test-perf` |
-| the same, every track hitting after 6,912 proposals, without and with 512 births | 153,140 / 163,892 cycles | 200,000 | `test-perf` |
-| frame-time bound of the specification from the largest steps of these scenes | 174,154 cycles | 200,000 | `test-perf` |
-| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.95 of the limit | 4 x alone + 2,000 with equal weights | `test-multi`, `test-buffers`, `test-assoc` |
-| fair share at 4:2:1:1 over every 20,000-cycle window, normal and wide windows | worst -2.99 and +2.50 points | 5 points | `test-fairshare` |
-| fair share, weight-4 client with 6 slots and 1,024 detections | -5.96 points in its first window in the scene `fair_small_partition`, -2.35 once backlogged. The first window holds the client's unhidden first LOAD, so its figure depends on what the other clients run. Runs beside three clients with 40-track frames and 20 further detections, outside any make target, gave -5.58 to -8.00 points there and at most 2.6 points in every later window (known issue) | 5 points | `test-fairshare` for -5.96 and -2.35 |
+| the same, every GATE window starting just past a fence, without and with 512 births | 141,900 / 152,618 cycles | 200,000 | `test-perf` |
+| the same, every track hitting after 6,912 proposals, without and with 512 births | 153,140 / 163,879 cycles | 200,000 | `test-perf` |
+| frame-time bound of the specification from the largest steps of these scenes | 173,920 cycles | 200,000 | `test-perf` |
+| isolation beside three flooding and faulting clients | bit-identical, latency at most 0.94 of the limit | 4 x alone + 2,000 with equal weights | `test-multi`, `test-buffers`, `test-assoc` |
+| fair share at 4:2:1:1 over every 20,000-cycle window, normal and wide windows | worst -2.86 and +2.50 points | 5 points | `test-fairshare` |
+| fair share, weight-4 client with 6 slots and 1,024 detections | -5.96 and -5.92 points in the windows that start before its first completion in the scene `fair_small_partition`, within 2.37 after it, and -2.32 once backlogged. Those windows hold the client's unhidden first LOAD, so their figure depends on what the other clients run. Runs beside three clients with 40-track frames and 20 further detections, outside any make target, gave -5.58 to -8.00 points in the first window and at most 2.6 points in every later window (known issue) | 5 points | `test-fairshare` for -5.96, -5.92, 2.37 and -2.32 |
 | completion latency against the specification's bound | worst 0.432 of the bound | 1.0 | `test-bound` |
 | largest SETUP / PREDICT step | 57 / 223 cycles | 150 / 240 | `test-perf` |
 | largest GATE step, 32 candidates / fewer | 87 / 76 cycles | 90 | `test-perf` |
@@ -156,7 +158,7 @@ that a ready or a response valid is withheld.
 | association one-to-one, 2 clients of 2 slots, 4 detections | k-induction passes (unbounded) | | `prove-assoc` |
 | the same, 4 clients of 2 slots | k-induction passes (unbounded) | | `prove-assoc4` |
 
-`make steps`, run after `.ci/run` on the same clone of afd9b16, meets every step budget
+`make steps`, run after `.ci/run` on a clean clone of commit afd9b16, meets every step budget
 in its four scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60
 with fewer, ASSOC 2.67 cycles a proposal over all steps, UPDATE 163 with a hit
 and 6 without, BIRTH 46 a step and 50 from one birth's start to the next.
