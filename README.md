@@ -120,7 +120,8 @@ The simulation, coverage, formal and mutant figures come from one run of
 `.ci/run` on a clean clone of commit c618508, on an 8-core machine that also
 ran synthesis and layouts, so its time is not given. A later run on commit
 f0a113f, whose RTL is the same and whose cover points changed, passed every
-check as well. The frame-time scenes of `test-perf` run one client with an AXI latency
+check as well in 28 minutes, with one layout running beside it. The cover
+point figures are those of that run. The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
@@ -148,7 +149,7 @@ that a ready or a response valid is withheld.
 | largest UPDATE step, hit / miss | 163 / 6 cycles | 240 / 40 | `test-perf` |
 | BIRTH step / from one birth's start to the next | 46 / 50 cycles | 50 | `test-perf` |
 | RTL line and branch coverage | 98.3% and 97.0% | 90% | `coverage` |
-| cover points of the test plan | 133 points, 5 PART_FAULT bins excluded with their reason | all | `coverage` |
+| cover points of the test plan | 134 points, 5 PART_FAULT bins and the AXI manager's 4 KB split excluded with their reasons | all | `coverage` |
 | mutants, 30 live rows | 29 killed, m05 proved equivalent by eqy | no survivor | `mutants` |
 | partition guard | k-induction passes (unbounded) | | `prove-guard` |
 | track manager, every track memory access inside its client's partition, one fault per refused request, port waits, 2 clients of 8 slots | abc pdr passes (unbounded) | | `prove-track` |
