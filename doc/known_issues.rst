@@ -28,7 +28,7 @@ Missed targets
 Layout
 ------
 
-``make pnr`` passes on ``ovf_sched`` only. The requirement that the block
+``make pnr`` passes on ``ovf_sched`` and ``ovf_client_queue`` only. The requirement that the block
 be laid out whole or unit by unit, with separate minimum and maximum port
 delays, is a listed miss: the measurement unit, the matrix engine apart from
 its lanes, the gate unit apart from its matching unit and the top level's
@@ -59,12 +59,10 @@ out after them.
   combinational in the manager, so they have 20% of the period here. The
   whole path is timed by ``make synth`` and meets it there. Detailed route
   was at 20% of its first iteration when it was stopped.
-* ``ovf_client_queue``, first layout: global route finished with slow setup
-  +0.221, slow hold +0.835, fast setup +1.407 and fast hold +0.217, 14,262
-  instances of which 4,601 are hold buffers, because nearly every storage
-  flop loads straight from a unit input. Hold repair needed more buffers
-  than the resizer's default cap of 20% more instances, which
-  ``syn/repair_cap.tcl`` raises for every unit.
+* ``ovf_client_queue`` passes, but only with 4,601 hold buffers in 14,272
+  cells, because nearly every storage flop loads straight from a unit input.
+  Hold repair needed more buffers than the resizer's default cap of 20% more
+  instances, which ``syn/repair_cap.tcl`` raises for every unit.
 * ``ovf_det_store``: the first run stopped in the incremental global route
   after the repair on global route parasitics, with an internal router error
   (GRT-0183, heap underflow in the 3D maze route) and no overflow. The

@@ -106,7 +106,7 @@ and the `softfloatpy` package.
 Release 1.0 of the tracker waits on layout and on the gate-level checks.
 Every feature is in the RTL, every top-level suite passes with the one
 expected failure listed in the known issues, and no data corruption or hang
-is known, but `make pnr` closes on `ovf_sched` only, several units are not
+is known, but `make pnr` closes on `ovf_sched` and `ovf_client_queue` only, several units are not
 laid out at all, and `make gl` was not rerun on a netlist of this release
 (see Layout and Gate level below). The range-Doppler engine is feature
 complete and tested at its top level, with its coverage, layout and
@@ -189,9 +189,10 @@ rerun on any netlist of this release (see Gate level).
 
 ### Layout
 
-`make pnr` passes on `ovf_sched` only: every net routed, no router DRC
-violation and positive setup and hold slack at the slow and fast corners
-(`syn/pnr_report.py` on the run of `pnr-sched`). The requirement that the
+`make pnr` passes on `ovf_sched` and `ovf_client_queue` only: every net
+routed, no router DRC violation and positive setup and hold slack at the
+slow and fast corners (`syn/pnr_report.py` on the runs of `pnr-sched` and
+`pnr-client_queue`). The requirement that the
 tracker be laid out whole or unit by unit is a listed miss. Of its units,
 `make pnr` now holds ten, and the measurement unit, the matrix engine apart
 from its lanes, the gate unit apart from its matching unit and the top
@@ -203,8 +204,8 @@ In this release the host units and the detection store were laid out for
 the first time, and the lane and the partition guard a sixth time, all from
 the RTL of commit d03352b, whose lane, guard, host units and detection store
 differ from this release in comments and assertions only, on a machine
-shared with synthesis and the test suites. Each run was stopped when this
-release was cut. The table gives the stage each
+shared with synthesis and the test suites. The client queue finished, and
+every other run was stopped when this release was cut. The table gives the stage each
 unit reached in its best run and its corner timing, worst slack and total
 negative slack in ns, from the routed database for `ovf_sched` and with
 parasitics estimated from global route or placement for the others
@@ -215,7 +216,7 @@ parasitics estimated from global route or placement for the others
 | `ovf_sched` | finished: 6,900 nets routed, 0 DRC, 45.5% utilization | 6,713 | +0.101 / 0 | +0.662 / 0 | +1.378 / 0 | +0.143 / 0 |
 | `ovf_lane` | global route, stopped in detailed route (2,999 hold buffers) | 24,226 | +0.502 / 0 | +0.711 / 0 | +4.498 / 0 | +0.200 / 0 |
 | `ovf_part_guard` | global route, stopped in detailed route (1,975 hold buffers, 0.2 ns margin) | 14,039 | +0.271 / 0 | +0.687 / 0 | +1.510 / 0 | +0.199 / 0 |
-| `ovf_client_queue` | global route, in detailed route (4,601 hold buffers) | 14,262 | +0.221 / 0 | +0.835 / 0 | +1.407 / 0 | +0.217 / 0 |
+| `ovf_client_queue` | finished: 14,722 nets routed, 0 DRC, 62.2% utilization (4,601 hold buffers) | 14,272 | +0.286 / 0 | +0.796 / 0 | +1.443 / 0 | +0.182 / 0 |
 | `ovf_axi_mgr` | global route, stopped in detailed route (1,535 hold buffers) | 9,348 | -1.453 / -156.3 | +0.709 / 0 | +0.715 / 0 | +0.197 / 0 |
 | `ovf_apb_regs` | global route, stopped at the start of detailed route (2,946 hold buffers) | 16,852 | -2.206 / -67.7 | +0.741 / 0 | +0.328 / 0 | +0.198 / 0 |
 | `ovf_det_store` | clock tree (3,516 hold buffers), stopped in global route | | | | | |
