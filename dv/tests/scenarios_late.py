@@ -83,19 +83,6 @@ class LateScene(BufferScene):
     def forbid(self, kind, low, high, grace):
         self.cmds.append(f"forbid {kind} 0x{low:x} 0x{high:x} {grace}")
 
-    def budget_end(self, c, dets, budget, **kw):
-        """A frame that the charge of its first steps ends by BUDGET. The
-        model counts no cycles, so it is told that the frame ends; the run
-        checks COMPL5 against the budget."""
-        self.model.budget_limit = self.shadow.budget_limit = budget
-        try:
-            res = self.frame(c, dets, budget=budget, margins=False, **kw)
-        finally:
-            self.model.budget_limit = self.shadow.budget_limit = 1
-        if res.status != om.STATUS_BUDGET:
-            raise ScenarioError(f"{self.name}: budget frame gave status {res.status}")
-        return res
-
     def finish(self, out_dir):
         self.out_dir = Path(out_dir)
         for index, _, _, _ in self.premises:

@@ -86,6 +86,12 @@ class MultiScene(sc.Scene):
         if not 0 < budget < tracks:
             raise ScenarioError(f"{self.name}: budget {budget} is not proven short "
                                 f"with {tracks} tracks")
+        return self.budget_end(c, dets, budget, **kw)
+
+    def budget_end(self, c, dets, budget, **kw):
+        """A frame that the charge of its first steps ends by BUDGET. The
+        model counts no cycles, so it is told that the frame ends; the run
+        checks COMPL5 against the budget."""
         self.model.budget_limit = self.shadow.budget_limit = budget
         try:
             res = self.frame(c, dets, budget=budget, margins=False, **kw)
