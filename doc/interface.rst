@@ -71,9 +71,13 @@ bytes and at most 16 beats, and no burst crosses a 4 KB boundary. The AXI ID of
 every burst is the client index. Responses therefore return in order for one
 client and may interleave between clients. A client has at most four read
 bursts and four write bursts outstanding. Clients are served round robin, one
-burst at a time. RREADY and BREADY are always high out of reset, and write
-data follows the order of the write addresses. AxLOCK, AxCACHE and AxQOS are
-zero, AxPROT is ``3'b010`` (unprivileged, non-secure, data).
+burst at a time. A burst begins when the AXI manager takes it for its
+partition check. The manager holds at most one such burst of each direction
+behind the address on the bus, and offers it no later than the cycle after
+that address is accepted, unless the partition guard refuses it. RREADY and
+BREADY are always high out of reset, and write data follows the order of the
+write addresses. AxLOCK, AxCACHE and AxQOS are zero, AxPROT is ``3'b010``
+(unprivileged, non-secure, data).
 
 Register map
 ------------
@@ -516,12 +520,10 @@ parameter copy both fail, the status is DESC_ERROR. The alignment and window
 checks of the list apply only when DET_COUNT is not zero, and those of the
 output area only when OUT_CAP is not zero. A negative zero counts as zero,
 not as a negative value. A frame that ends in FETCH or CHECK runs no step, so
-its COMPL5 reads zero. A frame that ends
-with BUDGET or PART_FAULT starts no further burst, except a read that the
-AXI manager has already taken for its partition check and an output record
-whose burst has already begun. Its
-output records that have not begun are dropped, and its completion is posted
-only after every read and write it had outstanding has returned. A refused
+its COMPL5 reads zero. A frame that ends with BUDGET or PART_FAULT starts no
+further burst, except one that has already begun. Its output records that
+have not begun are dropped, and its completion is posted only after every
+read and write it had outstanding has returned. A refused
 track access or output write ends with PART_FAULT both the client's running
 frame, at its next step boundary, and a frame of the same client that is
 still draining, and the next frame starts only after both have completed,
@@ -617,8 +619,7 @@ A soft reset of client ``c`` (CTRL[1]) affects that client alone:
 
 1. New pushes are refused at once, and STATUS[1] reads 1.
 2. The client's frame ends at its next step boundary, and no further reads or
-   writes are issued for it, except a read that the AXI manager has already
-   taken for its partition check.
+   writes are issued for it, except a burst that has already begun.
 3. Record bursts may still begin until that step boundary. Output records
    whose burst has not begun by then are dropped. The block waits for
    the client's outstanding AXI transfers, including a record burst already
@@ -653,7 +654,8 @@ Concurrent requests
   clients is free.
 * Read beats of a frame that has ended are discarded. They never reach the
   next frame of the same client.
-* A soft reset while the next frame's list is read ends the reading at once.
+* A soft reset while the next frame's list is read ends the reading at once,
+  apart from a read that has already begun.
   The running frame and the next frame both receive ABORTED, in push order,
   followed by every queued descriptor, and beats of the list that arrive
   later are discarded. Neither buffer keeps a list.

@@ -21,8 +21,10 @@ LIST_BURSTS = 17          # 16 of 16 beats and one more at a 4 KB page
 BURST_BYTES = 128
 PAGE_BYTES = 4096
 
-# A request that the bus manager has already taken may still start this
-# many cycles after the end of its frame.
+# A burst that has begun (taken by the bus manager for its partition check)
+# is offered in the cycle after the address ahead of it is accepted, so how
+# long after the end of its frame it appears depends on the address READY.
+# These scenes hold only RVALID or BVALID, and allow it this many cycles.
 GRACE = 4
 
 WAIT_LIMIT = 200_000
