@@ -107,6 +107,7 @@ module ovf_frame_end
   logic                           post_run;
   logic                           post_next;
   logic                           post_reset;
+  logic                           run_stopped;  // no frame runs, or it stops at its step boundary
   logic                           end_clear;
   logic                           drain_clear;
   logic                           reset_clear;
@@ -209,11 +210,12 @@ module ovf_frame_end
   // frame has stopped at its step boundary. Every clear is taken in the
   // cycle of that boundary, so an early end, a faulted drain and a soft
   // reset all reach the output buffer in the cycle after it.
+  assign run_stopped = !run_valid_i || run_ended_i || end_enter_i;
   assign end_clear = reset_idle && !drain_valid_q
                   && (end_enter_i || (run_valid_i && run_ended_i && end_state_q == EndWait));
   assign drain_clear = reset_idle && drain_valid_q && drain_fault_q && !drain_cleared_q
-                    && (!run_valid_i || run_ended_i || end_enter_i);
-  assign reset_clear = reset_state_q == ResetStop && (!run_valid_i || run_ended_i || end_enter_i);
+                    && run_stopped;
+  assign reset_clear = reset_state_q == ResetStop && run_stopped;
 
   // An early end clears the ended frame's buffer only, so a list already
   // loaded for the next frame survives. A draining frame no longer owns a
@@ -310,7 +312,7 @@ module ovf_frame_end
           end
         end
         ResetStop: begin
-          if (!run_valid_i || run_ended_i || end_enter_i) begin
+          if (run_stopped) begin
             reset_state_q <= ResetWait;
           end
         end
