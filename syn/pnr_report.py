@@ -9,8 +9,12 @@ SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+|inf) total (-?[\d
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 
 
+class Missing(Exception):
+    pass
+
+
 def fail(message):
-    sys.exit(f"pnr_report: {message}")
+    raise Missing(message)
 
 
 def read_json(path, keys):
@@ -69,7 +73,12 @@ print(header)
 
 errors = []
 for unit in units:
-    figures = unit_figures(root / unit)
+    try:
+        figures = unit_figures(root / unit)
+    except Missing as missing:
+        print(f"{unit:12s} no result")
+        errors.append(f"{unit}: {missing} (flow log {root / unit / 'flow.log'})")
+        continue
     line = (f"{unit:12s} {figures['cells']:7d} {figures['area']:10.0f} {figures['util']:4.1f}%"
             f" {figures['nets']:6d} {figures['drc']:4d}")
     for corner in CORNERS:
@@ -85,4 +94,4 @@ for unit in units:
         errors.append(f"{unit}: {figures['drc']} routing DRC violations")
 
 if errors:
-    fail("\n".join(errors))
+    sys.exit("pnr_report: " + "\npnr_report: ".join(errors))

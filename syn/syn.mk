@@ -1,4 +1,4 @@
-# Synthesis of the full-size build and timing before placement.
+# Synthesis of the full-size builds of both blocks and timing before placement.
 BUILD    ?= build
 PYTHON   ?= python3
 SYN_WORK ?= $(BUILD)/syn
@@ -11,8 +11,12 @@ SYN_ABS  := $(abspath $(SYN_WORK))
 SYN_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_ABS) OVF_SRC=$(SYN_ABS)/source OVF_TOP=$(SYN_TOP) OVF_LIST=$(SYN_LIST)
 
-.PHONY: synth synth-min synth-rdp
+.PHONY: synth synth-block synth-min synth-rdp
 synth:
+	$(MAKE) --no-print-directory synth-block
+	$(MAKE) --no-print-directory synth-rdp
+
+synth-block:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(SYN_ABS)/source
 	@mkdir -p $(SYN_ABS)/source
@@ -27,8 +31,8 @@ synth:
 
 # Smallest build, for the gate-level checks
 synth-min:
-	$(MAKE) synth SYN_TOP=ovf_build_min SYN_LIST=rtl/ovf_min.f SYN_WORK=$(BUILD)/syn_min
+	$(MAKE) --no-print-directory synth-block SYN_TOP=ovf_build_min SYN_LIST=rtl/ovf_min.f SYN_WORK=$(BUILD)/syn_min
 
 # Range-Doppler engine at its default build
 synth-rdp:
-	$(MAKE) synth SYN_TOP=ovf_rdp_top SYN_LIST=rtl/rdp/ovf_rdp.f SYN_WORK=$(BUILD)/syn_rdp
+	$(MAKE) --no-print-directory synth-block SYN_TOP=ovf_rdp_top SYN_LIST=rtl/rdp/ovf_rdp.f SYN_WORK=$(BUILD)/syn_rdp
