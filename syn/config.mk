@@ -63,9 +63,18 @@ export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 
 # The detection store is built with the read latency of the block, which
-# registers the macro read data before the store's outputs
+# registers the macro read data before the store's outputs. Its macros are
+# placed by syn/det_store_macros.tcl in four rows facing two logic bands of
+# 160 um. The macro placer had stacked them with their pin edges facing
+# narrow channels, which global route could not fill.
 ifeq ($(OVF_TOP),ovf_det_store)
-export VERILOG_TOP_PARAMS = ReadLatency 2
+export VERILOG_TOP_PARAMS    = ReadLatency 2
+export CORE_UTILIZATION      =
+export DIE_AREA              = 0 0 2530 1207
+export CORE_AREA             = 17.5 17.5 2512.5 1189.5
+export MACRO_PLACEMENT_TCL   = $(OVF_ROOT)/syn/det_store_macros.tcl
+export POST_MACRO_PLACE_TCL  = $(OVF_ROOT)/syn/macro_halo.tcl
+export PLACE_PINS_ARGS       = -exclude bottom:* -exclude top:*
 # The incremental global route after the repair on global route parasitics
 # stops on an internal router error (GRT-0183) in this unit. The repairs of
 # clock tree synthesis stand, and the corner timing after route is the check.
@@ -87,5 +96,18 @@ export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 3615 1990
 export CORE_AREA           = 17.5 17.5 3597.5 1972.5
 export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/track_mgr_macros.tcl
+export POST_MACRO_PLACE_TCL = $(OVF_ROOT)/syn/macro_halo.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:1070-2545 -exclude top:1070-2545
+# Buffers that repair_design puts at a macro pin start inside the halo, and
+# the default search of detailed placement found no site for one of them
+# (DPL-0036).
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
+endif
+
+# RANGE-DOPPLER UNITS
+# The FFT, past 40,000 cells at the default size, is laid out at a range FFT
+# of 256 points. The CFAR is laid out at full size: at smaller Doppler sizes
+# its bank memories fall under the macro threshold and become flops.
+ifeq ($(OVF_TOP),ovf_rdp_fft)
+export VERILOG_TOP_PARAMS = Cfg '{MaxRangeFft:256,MaxDopplerFft:256,DescQueueDepth:4,ComplQueueDepth:4,AxiAddrWidth:40,AxiIdWidth:4}
 endif

@@ -1,22 +1,37 @@
-# Layout of single units at full size, one work folder each (outside CI).
+# Layout unit by unit, one work folder each (outside CI). Every unit of both
+# blocks is listed, the ones past 40,000 cells at the reduced sizes below.
 PNR_WORK  ?= $(BUILD)/pnr
-PNR_UNITS ?= lane part_guard sched track_mgr gate_match apb_regs client_queue axi_mgr \
-  frame_ctl det_store
+PNR_JOBS  ?= 4
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 1 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 PNR_ABS   := $(abspath $(PNR_WORK))
 
-# A unit past 40,000 cells can be laid out at fewer tracks, for example
-# PNR_TRACKS_gate_match=256. Empty lays it out at full size.
-PNR_TRACKS_gate_match ?=
+PNR_TRACKER_UNITS ?= meas gate lane track_mgr frame_ctl det_store part_guard apb_regs \
+  client_queue axi_mgr sched
+PNR_RDP_UNITS     ?= rdp_cfar rdp_fft rdp_seq rdp_axi rdp_window rdp_integ rdp_regs \
+  rdp_queue rdp_records rdp_tile
+PNR_UNITS         ?= $(PNR_TRACKER_UNITS) $(PNR_RDP_UNITS)
+
+# Reduced sizes of the units past 40,000 cells. The gate unit, with its
+# matching unit, is laid out at 128 tracks. The FFT's size is set in
+# syn/config.mk.
+PNR_TRACKS_gate ?= 128
+
+pnr_list = $(if $(filter rdp_%,$(1)),rtl/rdp/ovf_rdp.f,rtl/ovf_full.f)
 
 # The flow runs its steps one after another, so it gets no job server
-pnr_flow = env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(PNR_ABS)/$(1) OVF_SRC=$(PNR_ABS)/source OVF_TOP=ovf_$(1) OVF_LIST=rtl/ovf_full.f \
-  OVF_TRACKS=$(PNR_TRACKS_$(1)) SDC_FILE=$(abspath syn/unit.sdc) NUM_CORES=$(PNR_CORES)
-PNR_CORES ?= 2
+pnr_flow = env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_ABS)/$(1) OVF_SRC=$(PNR_ABS)/source \
+  OVF_TOP=ovf_$(1) OVF_LIST=$(call pnr_list,$(1)) OVF_TRACKS=$(PNR_TRACKS_$(1)) \
+  SDC_FILE=$(abspath syn/unit.sdc) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-source $(addprefix pnr-,$(PNR_UNITS))
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-units pnr-source $(addprefix pnr-,$(PNR_UNITS))
+
+# Every unit runs even when another fails, and the report names each miss
+pnr: pnr-source
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-units
 	$(PYTHON) syn/pnr_report.py $(PNR_ABS) $(PNR_UNITS)
+
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-source:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -24,9 +39,10 @@ pnr-source:
 	@mkdir -p $(PNR_ABS)/source
 	cp -r rtl $(PNR_ABS)/source/
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-source
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -d $(PNR_ABS)/source || { echo "run make pnr-source first"; exit 1; }
+	@rm -rf $(PNR_ABS)/$*
 	@mkdir -p $(PNR_ABS)/$*
 	cd $(PNR_ABS)/$* && $(call pnr_flow,$*) > $(PNR_ABS)/$*/flow.log 2>&1
-	rm -f $(PNR_ABS)/$*/reports/ihp-sg13g2/ovf/base/6_corners.rpt
 	cd $(PNR_ABS)/$* && $(call pnr_flow,$*) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) \
 	  RUN_LOG_NAME_STEM=6_corners >> $(PNR_ABS)/$*/flow.log 2>&1

@@ -46,15 +46,9 @@ set buffer_master [[dict get $buffers 0] getMaster]
 set buffer_width  [expr {[$buffer_master getWidth] / double($dbu)}]
 set buffer_height [expr {[$buffer_master getHeight] / double($dbu)}]
 
-# The blockage keeps cells a halo away from the placed macro
+# The halo blockages come later, from syn/macro_halo.tcl
 proc place_with_halo {inst x y orientation} {
-  global halo dbu
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
-  set box [$inst getBBox]
-  create_blockage -region [list [expr {[$box xMin] / double($dbu) - $halo}] \
-                             [expr {[$box yMin] / double($dbu) - $halo}] \
-                             [expr {[$box xMax] / double($dbu) + $halo}] \
-                             [expr {[$box yMax] / double($dbu) + $halo}]]
 }
 
 # TRACK ROWS
