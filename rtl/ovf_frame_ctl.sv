@@ -459,6 +459,11 @@ module ovf_frame_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    next_load_start && run_valid |-> run_load_done)
   else $error("next list started before the running one was loaded");
+
+  // The scheduler's proof takes this for granted
+  clear_without_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) client_clear_o |-> !step_valid_o)
+  else $error("client cleared while it requests a step");
 `endif
 
 endmodule

@@ -123,6 +123,7 @@ module ovf_frame_run
   logic                                 budget_over;
   logic                                 end_now;
   logic                                 end_enter;
+  logic                                 between_steps;
   logic                                 in_step;
   logic                                 step_end;
   logic                                 birth_done;
@@ -148,9 +149,14 @@ module ovf_frame_run
   assign end_now = !reset_idle_i || fault_i || load_fault_i || budget_over;
   assign in_step = run_valid_q && seek_q inside {SeekRequest, SeekRun};
   assign step_end = seek_q == SeekRun && step_done_i;
+
+  // A frame is at its step boundary from a step's end until the next grant,
+  // so an early end withdraws a request that waits for its turn. A grant in
+  // the cycle of the end wins, and the frame ends after that step.
+  assign between_steps = seek_q != SeekRun && !(seek_q == SeekRequest && step_grant_i);
   assign end_enter   = run_valid_q && end_now
                     && (run_phase_q inside {RunLoadWait, RunOutWait}
-                        || (seek_q == SeekDecide
+                        || (between_steps
                             && run_phase_q inside {RunSetup, RunPredict, RunGate, RunAssoc,
                                                    RunUpdate, RunBirth}));
 
@@ -417,6 +423,11 @@ module ovf_frame_run
 
         default: run_phase_q <= RunIdle;
       endcase
+
+      if (end_enter) begin
+        run_phase_q <= RunEnd;
+        seek_q      <= SeekDecide;
+      end
     end
   end
 
@@ -453,10 +464,15 @@ module ovf_frame_run
 `ifndef SYNTHESIS
   step_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   step_valid_o && !step_grant_i |=> step_valid_o && $stable(
+                   step_valid_o && !step_grant_i && !end_now |=> step_valid_o && $stable(
       step_req_o
   ))
   else $error("step request dropped before its grant");
+
+  step_withdrawn_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_valid_o && !step_grant_i && end_now |=> !step_valid_o && run_ended_o)
+  else $error("step request of an ended frame still offered");
 
   done_in_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_done_i |-> seek_q == SeekRun)

@@ -233,16 +233,51 @@ module ovf_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni) deficit_q[c] > deficit_t'(LowestDeficit))
     else $error("client %0d deficit below one step", c);
 
-    step_valid_held_a :
+    // $past is shared between generate iterations in Verilator 5.052, so the
+    // previous request is kept in explicit registers.
+    logic          waiting_q;
+    ovf_step_req_t request;
+    ovf_step_req_t request_q;
+
+    assign request = step_req_i[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q <= 1'b0;
+      end else begin
+        waiting_q <= step_valid_i[c] && !step_grant_o[c];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      request_q <= request;
+    end
+
+    // A client may withdraw a step that was not granted when its frame ends
+    step_req_held_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     step_valid_i[c] && !step_grant_o[c] |=> step_valid_i[c])
-    else $error("client %0d withdrew its step", c);
+                     waiting_q && step_valid_i[c] |-> request == request_q)
+    else $error("client %0d changed a step it still requests", c);
 `endif
   end
 
 `ifdef FORMAL
+  logic                   offer_left_q;  // offered and not taken in the last cycle
+  logic [ClientWidth-1:0] offer_turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_left_q <= 1'b0;
+      offer_turn_q <= '0;
+    end else begin
+      offer_left_q <= eng_valid_o && !eng_ready_i;
+      offer_turn_q <= turn_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      assert (!offer_left_q || (turn_q == offer_turn_q && (eng_valid_o || !holder_ready)));
       assert (!eng_valid_o || holder_credit);
       assert (!(state_q == SchedIssue && !holder_credit) || turn_over);
       assert (!(issue_credit && holder_ready) || eng_valid_o);
@@ -265,11 +300,12 @@ module ovf_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_credit && holder_ready |-> eng_valid_o)
   else $error("ready holder with credit not issued");
 
+  // A step offered to the engine and not taken is dropped when its client
+  // withdraws it, and the turn then passes on as for a holder without a step
   eng_valid_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   eng_valid_o && !eng_ready_i |=> eng_valid_o && $stable(
-      eng_req_o
-  ))
+                   eng_valid_o && !eng_ready_i
+                   |=> $stable(turn_q) && ((eng_valid_o && $stable(eng_req_o)) || !holder_ready))
   else $error("engine request dropped before it was taken");
 
   done_in_step_a :

@@ -664,6 +664,12 @@ module ovf_top
   a_engine_port_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        eng_trk_valid |-> eng_trk_ready);
 
+  // The engine is idle whenever a step is offered, so a step that is not
+  // taken was held back by eng_hold and never reached the engine. Its client
+  // may then withdraw it.
+  a_offer_to_idle_engine: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                           eng_valid |-> eng_ready);
+
   // The guard's copies of the AXI check slots follow the slots
   a_rd_slot_copy: assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    rd_chk_valid |-> u_part_guard.rd_slot_q.valid

@@ -392,7 +392,10 @@ module tb_frame;
   int   assoc_limit;  // proposals of one ASSOC step
   int   step_delay;
   logic grant_at_once;  // grant in the cycle after the request, as an idle engine does
+  logic grant_hold;     // another client holds the engine
   int   grant_draw;
+  logic grant_offer;    // the engine takes the request in this cycle
+  int   lapsed_offers;  // offers that met a withdrawn request
   int   drain_cycles;
 
   typedef struct {
@@ -555,7 +558,7 @@ module tb_frame;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_grant      <= 1'b0;
+      grant_offer     <= 1'b0;
       step_done       <= 1'b0;
       step_rsp        <= '0;
       engine_busy     <= 1'b0;
@@ -581,14 +584,22 @@ module tb_frame;
       clear_matching();
       assoc_open      = 1'b0;
     end else begin
-      step_grant <= 1'b0;
-      step_done  <= 1'b0;
+      grant_offer <= 1'b0;
+      step_done   <= 1'b0;
 
-      // Grant with a random delay, one step at a time
+      // Grant with a random delay, one step at a time. The grant is the offer
+      // of the cycle and the request of the same cycle, so an offer that meets
+      // a request withdrawn at an early end lapses and the engine stays idle.
       grant_draw = $urandom_range(3);
-      if (step_valid && !step_grant && !engine_busy && (grant_at_once || grant_draw == 0)) begin
+      if (grant_offer && !step_valid) begin
+        engine_busy <= 1'b0;
+        void'(step_log.pop_back());
+        void'(step_start_cycle.pop_back());
+        lapsed_offers++;
+      end else if (step_valid && !grant_offer && !engine_busy && !grant_hold
+                   && (grant_at_once || grant_draw == 0)) begin
         step_log_t entry;
-        step_grant  <= 1'b1;
+        grant_offer <= 1'b1;
         engine_busy <= 1'b1;
         engine_left <= step_delay;
         engine_step <= step_req;
@@ -625,7 +636,7 @@ module tb_frame;
           end
           default: ;
         endcase
-      end else if (engine_busy && !step_grant) begin
+      end else if (engine_busy && !grant_offer) begin
         if (engine_left > 0) begin
           engine_left <= engine_left - 1;
         end else begin
@@ -739,6 +750,8 @@ module tb_frame;
       end
     end
   end
+
+  assign step_grant = grant_offer && step_valid;
 
   // First cycle of every step request
   always_ff @(posedge clk) begin
@@ -964,6 +977,8 @@ module tb_frame;
     beat_now        = 1'b0;
     step_delay      = 3;
     grant_at_once   = 1'b0;
+    grant_hold      = 1'b0;
+    lapsed_offers   = 0;
     drain_cycles    = 8;
     room_limit      = 0;
     partition.first = SlotWidth'(FirstSlot);
@@ -2328,6 +2343,144 @@ module tb_frame;
     expect_counts(name, 2, 0, 4, 0, 0);
   endtask
 
+  // STEP REQUESTS AT AN EARLY END
+  // A frame in its BIRTH pass has records queued behind a slow writer, and
+  // its next BIRTH step waits while another client holds the engine. The
+  // end arrives while it waits:
+  //   0  soft reset, the engine stays held for 200 cycles
+  //   1  soft reset, the engine is offered one cycle after the end reached
+  //      the frame control, so the offer meets a withdrawn request
+  //   2  soft reset, the engine is offered in the first cycle of the end, so
+  //      the step runs and the frame ends after it
+  //   3  partition fault, the engine stays held
+  // Without a granted step the frame ends at once: the request is withdrawn,
+  // the client is cleared, the queued records are dropped and no step runs
+  // later. The completion is charged the steps granted before the end.
+  localparam int EndAtOnceCycles = 4;  // end input to the clear pulse
+
+  function automatic int births_granted();
+    int count;
+    count = 0;
+    foreach (step_log[i]) if (step_log[i].kind == StepBirth) count++;
+    return count;
+  endfunction
+
+  task automatic run_end_waiting(int variant);
+    string       name;
+    int          start;
+    int          end_at;
+    int          steps_before;
+    int          charge_before;
+    int          charge_expected;
+    int          steps_after;
+    ovf_status_e status;
+    name = $sformatf("end while a step waits, variant %0d", variant);
+    reset_bench();
+    drain_cycles = 60;
+    base_desc(171 + variant, 64'h0001_2000, 8, 64'h0001_8000, 16, 0);
+    write_desc(64'h0001_0000);
+    write_dets(64'h0001_2000, 8, -1);
+    push_desc(64'h0001_0000, default_params());
+    start = cycle;
+    while (births_granted() < 2 && cycle - start < 5_000) @(negedge clk);
+    grant_hold = 1'b1;
+    while (!(step_valid && !step_grant && step_req.kind == StepBirth) && cycle - start < 5_000) begin
+      @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+    if (!step_valid || step_req.kind != StepBirth || engine_busy || pending_records == 0) begin
+      fail($sformatf("%s: no BIRTH step waits with a record queued", name));
+    end
+    steps_before  = step_log.size();
+    charge_before = 0;
+    foreach (step_log[i]) charge_before += step_cycles(step_log[i].kind);
+
+    // The end
+    end_at = cycle;
+    if (variant == 3) begin
+      access_refused = 1'b1;
+    end else begin
+      soft_reset = 1'b1;
+    end
+    if (variant == 2) begin
+      grant_hold    = 1'b0;
+      grant_at_once = 1'b1;
+    end
+    @(negedge clk);
+    soft_reset     = 1'b0;
+    access_refused = 1'b0;
+    if (variant == 1) begin
+      grant_hold    = 1'b0;
+      grant_at_once = 1'b1;
+    end
+    repeat (EndAtOnceCycles + 2) @(negedge clk);
+    if (variant == 2) begin
+      if (step_log.size() != steps_before + 1 || step_start_cycle[$] > end_at + 1) begin
+        fail($sformatf("%s: the step offered in the first cycle of the end did not run", name));
+      end
+    end else begin
+      if (step_valid) fail($sformatf("%s: step still requested after the end", name));
+      if (clear_cycle.size() == 0 || clear_cycle[0] - end_at > EndAtOnceCycles) begin
+        fail($sformatf("%s: client cleared %0d cycles after the end", name,
+                       (clear_cycle.size() > 0) ? clear_cycle[0] - end_at : -1));
+      end
+      if (pending_records != 0) fail($sformatf("%s: queued records kept after the end", name));
+    end
+    if (lapsed_offers != ((variant == 1) ? 1 : 0)) begin
+      fail($sformatf("%s: %0d offers lapsed", name, lapsed_offers));
+    end
+    repeat (200) @(negedge clk);
+    grant_hold = 1'b0;
+    wait_completions(1, 20_000, name);
+    while (soft_reset_busy && cycle - end_at < 20_000) @(negedge clk);
+
+    // Completion, steps and records after the end
+    status          = (variant == 3) ? StatusPartFault : StatusAborted;
+    charge_expected = charge_before + ((variant == 2) ? CyclesBirth : 0);
+    expect_compl(name, 0, 171 + variant, status);
+    if (compl_log.size() > 0 && compl_log[0].charge != 32'(charge_expected)) begin
+      fail($sformatf("%s: charge %0d, expected %0d", name, compl_log[0].charge,
+                     charge_expected));
+    end
+    steps_after = 0;
+    foreach (step_start_cycle[i]) if (step_start_cycle[i] >= end_at) steps_after++;
+    if (steps_after != ((variant == 2) ? 1 : 0)) begin
+      fail($sformatf("%s: %0d steps granted after the end", name, steps_after));
+    end
+    if (clear_cycle.size() == 0) begin
+      fail($sformatf("%s: client not cleared", name));
+    end else begin
+      if (variant == 2 && clear_cycle[0] - step_done_cycle[$] > EndAtOnceCycles) begin
+        fail($sformatf("%s: client cleared %0d cycles after the last step", name,
+                       clear_cycle[0] - step_done_cycle[$]));
+      end
+      foreach (write_start_cycle[i]) begin
+        if (write_start_cycle[i] > clear_cycle[0]
+            || (variant != 2 && write_start_cycle[i] > end_at + EndAtOnceCycles)) begin
+          fail($sformatf("%s: record started at %0d, the end came at %0d and the clear at %0d",
+                         name, write_start_cycle[i], end_at, clear_cycle[0]));
+        end
+      end
+    end
+
+    // The next frame runs on a cleared client
+    base_desc(181 + variant, 64'h0001_3000, 4, 64'h0001_9000, 16, 0);
+    write_desc(64'h0001_0800);
+    write_dets(64'h0001_3000, 4, -1);
+    push_desc(64'h0001_0800, default_params());
+    wait_completions(2, 20_000, name);
+    expect_compl(name, 1, 181 + variant, StatusOk);
+    if (compl_log.size() > 1 && compl_log[1].births != 16'd4) begin
+      fail($sformatf("%s: next frame births %0d, expected 4", name, compl_log[1].births));
+    end
+    $display("%s: %0d steps before the end, cleared %0d cycles after it", name, steps_before,
+             (clear_cycle.size() > 0) ? clear_cycle[0] - end_at : -1);
+  endtask
+
+  task automatic test_end_waiting();
+    for (int variant = 0; variant < 4; variant++) run_end_waiting(variant);
+  endtask
+
   // WATCHDOG
   initial begin
     #20_000_000;
@@ -2361,6 +2514,7 @@ module tb_frame;
     test_budget_withdraw();
     test_reset_withdraw_pop();
     test_reset_withdraw_desc();
+    test_end_waiting();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -79,6 +79,7 @@ module tb_sched;
   } len_mode_e;
 
   logic      enabled    [ClientCount];
+  logic      withdraw   [ClientCount];  // drop a step not granted, and ask for none
   len_mode_e len_mode   [ClientCount];
   int        len_fixed  [ClientCount];
   int        len_low    [ClientCount];
@@ -119,6 +120,8 @@ module tb_sched;
           if (cycle - ready_since[c] > max_wait[c]) begin
             max_wait[c] <= cycle - ready_since[c];
           end
+        end else if (withdraw[c]) begin
+          step_valid[c] <= 1'b0;
         end else if (!step_valid[c] && !outstanding[c] && enabled[c]) begin
           if (gap_left[c] <= 1) begin
             step_valid[c]      <= 1'b1;
@@ -153,12 +156,16 @@ module tb_sched;
   end
 
   // ENGINE MODEL
-  int engine_left;
-  int engine_client;
-  int run_log       [MaxLogCycles];
-  int grant_log     [           $];
+  // The hold stands for the top level holding a step back while a finish
+  // phase drains.
+  int   engine_left;
+  int   engine_client;
+  logic engine_hold;
+  int   run_log       [MaxLogCycles];
+  int   grant_log     [           $];
+  int   grant_cycle   [           $];
 
-  assign eng_ready = (engine_left == 0);
+  assign eng_ready = (engine_left == 0) && !engine_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +180,7 @@ module tb_sched;
         eng_rsp        <= '0;
         eng_rsp.cycles <= StepCycleWidth'(eng_req.det);
         grant_log.push_back(int'(eng_req.client));
+        grant_cycle.push_back(cycle);
       end else if (engine_left > 0) begin
         engine_left <= engine_left - 1;
         eng_done    <= (engine_left == 2);
@@ -189,7 +197,11 @@ module tb_sched;
     end
   end
 
-  // Grant and engine port checks
+  // Grant and engine port checks. An offer that the engine does not take
+  // ends only when its client withdraws the step.
+  logic offer_left_q;
+  int   offer_client_q;
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < ClientCount; c++) begin
@@ -200,7 +212,14 @@ module tb_sched;
       if (eng_valid && eng_req != step_req[eng_req.client]) begin
         fail($sformatf("engine request is not the client's step"));
       end
+      if (offer_left_q && step_valid[offer_client_q]
+          && !(eng_valid && int'(eng_req.client) == offer_client_q)) begin
+        fail($sformatf("offer to client %0d dropped while it still requests its step",
+                       offer_client_q));
+      end
     end
+    offer_left_q   <= rst_n && eng_valid && !eng_ready;
+    offer_client_q <= int'(eng_req.client);
   end
 
   // TASKS
@@ -213,6 +232,7 @@ module tb_sched;
     rst_n = 1'b0;
     for (int c = 0; c < ClientCount; c++) begin
       enabled[c]     = 1'b0;
+      withdraw[c]    = 1'b0;
       weight[c]      = 4'd1;
       len_mode[c]    = LenFixed;
       len_fixed[c]   = 10;
@@ -228,7 +248,9 @@ module tb_sched;
     end
     quantum      = 16'd128;
     client_clear = '0;
+    engine_hold  = 1'b0;
     grant_log.delete();
+    grant_cycle.delete();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     cycle = 0;
@@ -347,6 +369,83 @@ module tb_sched;
     end
     expected.push_back(1);
     check_order("cleared deficit", expected);
+  endtask
+
+  // WITHDRAWN STEP
+  // Client 0 holds the turn and its step is offered while the engine holds
+  // it back. It withdraws the step, as a frame does at an early end, and asks
+  // for no other. The offer ends in the next cycle, and client 1 takes the
+  // engine within the turn gap once the hold ends. Then client 0 withdraws a
+  // step that waits while client 1 holds the turn, and client 1 runs on.
+  task automatic test_withdrawn_step();
+    string name;
+    int    start;
+    int    withdrawn_at;
+    int    first_grant;
+    int    resumed;
+    name = "withdrawn step";
+    reset_bench();
+    quantum      = 16'd100;
+    len_fixed[0] = 20;
+    len_fixed[1] = 20;
+    enabled[0]   = 1'b1;
+    enabled[1]   = 1'b1;
+    run_until_grants(3, 2_000);
+
+    // Offered to a held engine
+    start = cycle;
+    @(negedge clk);
+    while (!(eng_valid && eng_req.client == '0) && cycle - start < 2_000) @(negedge clk);
+    engine_hold = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!eng_valid || eng_req.client != '0 || !step_valid[0]) begin
+      fail($sformatf("%s: client 0 not offered to the held engine", name));
+    end
+    withdraw[0] = 1'b1;
+    @(negedge clk);
+    withdrawn_at = cycle;
+    if (step_valid[0] || eng_valid) fail($sformatf("%s: offer kept after the withdrawal", name));
+    first_grant = grant_log.size();
+    engine_hold = 1'b0;
+    run_until_grants(first_grant + 1, 100);
+    resumed = -1;
+    if (grant_log.size() > first_grant) begin
+      resumed = grant_cycle[first_grant] - withdrawn_at;
+      if (grant_log[first_grant] != 1) begin
+        fail($sformatf("%s: client %0d granted after the withdrawal", name, grant_log[first_grant]));
+      end else if (resumed > int'(TurnGapCycles) + 3) begin
+        fail($sformatf("%s: client 1 granted %0d cycles after the withdrawal", name, resumed));
+      end
+    end
+    repeat (300) @(negedge clk);
+    for (int i = first_grant; i < grant_log.size(); i++) begin
+      if (grant_log[i] == 0) begin
+        fail($sformatf("%s: step of client 0 granted after its withdrawal", name));
+        break;
+      end
+    end
+
+    // Waiting behind client 1
+    withdraw[0] = 1'b0;
+    start = cycle;
+    while (!(step_valid[0] && eng_valid && eng_req.client == 2'd1) && cycle - start < 2_000) begin
+      @(negedge clk);
+    end
+    if (!step_valid[0]) fail($sformatf("%s: client 0 does not wait behind client 1", name));
+    withdraw[0] = 1'b1;
+    first_grant = grant_log.size();
+    repeat (300) @(negedge clk);
+    for (int i = first_grant; i < grant_log.size(); i++) begin
+      if (grant_log[i] == 0) begin
+        fail($sformatf("%s: waiting step of client 0 granted after its withdrawal", name));
+        break;
+      end
+    end
+    if (grant_log.size() - first_grant < 10) begin
+      fail($sformatf("%s: client 1 ran %0d steps after the second withdrawal", name,
+                     grant_log.size() - first_grant));
+    end
+    $display("%s: offer dropped, client 1 granted %0d cycles after the withdrawal", name, resumed);
   endtask
 
   // FAIR SHARE
@@ -480,6 +579,7 @@ module tb_sched;
     test_arithmetic();
     test_kept_deficit();
     test_cleared_deficit();
+    test_withdrawn_step();
     test_fair_share("fair share 4:2:1:1", fair, 20, 300, LenUniform, 300_000, ShareTolerance, 1'b1);
     test_fair_share("fair share long steps", fair, 20, 300, LenLong, 300_000, ShareTolerance, 1'b1);
     test_fair_share("very long steps", fair, 100, 1000, LenUniform, 300_000, 2, 1'b0);

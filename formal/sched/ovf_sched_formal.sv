@@ -11,6 +11,7 @@ module ovf_sched_formal
   input logic [ 2:0] has_work_i,
   input logic [ 2:0] client_clear_i,
   input logic [ 2:0] step_valid_i,
+  input logic        eng_hold_i,
   input logic        eng_done_i,
   input logic [15:0] done_cycles_i
 );
@@ -76,27 +77,28 @@ module ovf_sched_formal
   );
 
   // ENVIRONMENT
-  logic       started_q = 1'b0;
-  logic       busy_q;
-  logic [2:0] held_q;
+  // The engine may hold a step back in any cycle, as the top level does
+  // while a finish phase drains or a list is written, and a client may
+  // withdraw a step that was not granted in any cycle. A client is cleared
+  // only while it requests no step, because its frame has stopped by then.
+  logic started_q = 1'b0;
+  logic busy_q;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      held_q <= '0;
     end else begin
       if (eng_valid && eng_ready) begin
         busy_q <= 1'b1;
       end else if (eng_done_i) begin
         busy_q <= 1'b0;
       end
-      held_q <= step_valid_i & ~step_grant;
     end
   end
 
-  assign eng_ready = !busy_q;
+  assign eng_ready = !busy_q && !eng_hold_i;
 
   always_comb begin
     if (!started_q) begin
@@ -105,8 +107,8 @@ module ovf_sched_formal
     assume (!eng_done_i || busy_q);
     // The engine counts a step from one and saturates, so any length is taken
     assume (done_cycles_i != '0);
-    assume ((held_q & ~step_valid_i) == '0);
     assume ((step_valid_i & ~has_work_i) == '0);
+    assume ((step_valid_i & client_clear_i) == '0);
     assume (quantum_i != '0);
     assume (weight0_i != '0 && weight1_i != '0 && weight2_i != '0);
   end
