@@ -551,8 +551,9 @@ Scheduling
 ----------
 
 The engine runs one step at a time, and steps of different clients interleave
-at step boundaries. A step works on one track or one detection of one client,
-except ASSOC. The step kinds are:
+at step boundaries. A frame's next step boundary is the end of its step in
+progress, or the present cycle when none is in progress. A step works on one
+track or one detection of one client, except ASSOC. The step kinds are:
 
 ========== ==========================================================
 Step       Work

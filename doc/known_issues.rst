@@ -206,13 +206,14 @@ Not yet done
 Verification gaps
 -----------------
 
-* A read or record request that a client withdraws when its frame ends is
-  checked by assertions on the client side only (``ovf_frame_rd`` and
-  ``ovf_track_out``, and the read proof ``make prove-rd``). The AXI
-  manager's own check that a waiting request is held now accepts a request
-  that disappears, so it would no longer see a client that drops a request
-  without cause. The writer of the output records has no proof, because the
-  track proof stubs it.
+* A read, record or step request that a client withdraws when its frame
+  ends is checked by assertions on the client side only (``ovf_frame_rd``,
+  ``ovf_track_out`` and ``ovf_frame_run``, and the read proof ``make
+  prove-rd``). The checks in the AXI manager and in the scheduler that a
+  waiting request is held now accept a request that disappears, so they
+  would no longer see a client that drops a request without cause. The
+  writer of the output records has no proof, because the track proof stubs
+  it.
 * Yosys with ``read_slang`` types a bit-select or part-select of a value of
   a signed named type (a signed typedef, or a struct field of one) as
   signed and sign-extends it in a wider context, although such a select is

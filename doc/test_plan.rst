@@ -305,6 +305,13 @@ it rises.
      - ``test-host`` ``reset``, ``push_refuse``; ``test-resets``
        ``reset_soft_sweep``
      - ``reset_cg.kind_phase`` soft_reset x idle
+   * - Soft reset or partition fault while the frame's next step waits for
+       its turn, with records queued: the frame ends at once, its queued
+       records are dropped and no later step runs, unless the step is
+       granted in the first cycle of the end
+     - ``test-frame`` ``tb_frame``; ``tb_sched`` (a withdrawn step, also
+       while offered to a held engine)
+     -
 
 Association cover points
 ------------------------
