@@ -305,6 +305,18 @@ it rises.
      - ``test-host`` ``reset``, ``push_refuse``; ``test-resets``
        ``reset_soft_sweep``
      - ``reset_cg.kind_phase`` soft_reset x idle
+   * - Soft reset of a client whose BIRTH pass waits for its turn behind
+       a client of weight 15, with four record bursts outstanding and more
+       records held: no burst of the frame starts more than 4 cycles after
+       CTRL[1], the records not begun keep their canaries, ENGINE_CYCLES
+       does not rise after CTRL[1], and the ABORTED completion is charged
+       exactly what ENGINE_CYCLES counted up to it. The write responses
+       return 400, 700 or 1,000 cycles after CTRL[1], while the other
+       client's turn runs
+     - ``test-resets`` ``late_reset_turn_400``, ``late_reset_turn_700``,
+       ``late_reset_turn_1000`` on the default build, and the same with
+       ``_mixed`` on the 4/64/256 build
+     -
 
 Association cover points
 ------------------------

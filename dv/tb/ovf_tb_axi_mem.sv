@@ -43,6 +43,8 @@ module ovf_tb_axi_mem
   bit          aw_waits_for_w;  // hold AWREADY until WVALID, as a subordinate may
   longint unsigned r_held_until;  // RVALID stays low before this cycle
   longint unsigned b_held_until;  // BVALID stays low before this cycle
+  longint unsigned r_id_held_until[NumIds];  // the same for the bursts of one ID
+  longint unsigned b_id_held_until[NumIds];
   longint unsigned rng;
   error_range_t error_ranges[$];
 
@@ -70,6 +72,8 @@ module ovf_tb_axi_mem
     aw_waits_for_w = 1'b0;
     r_held_until = 0;
     b_held_until = 0;
+    foreach (r_id_held_until[i]) r_id_held_until[i] = 0;
+    foreach (b_id_held_until[i]) b_id_held_until[i] = 0;
     rng = 64'h9e37_79b9_7f4a_7c15;
     now = 0;
     errors = 0;
@@ -125,6 +129,17 @@ module ovf_tb_axi_mem
 
   function automatic bit held(input bit on_write);
     return now < (on_write ? b_held_until : r_held_until);
+  endfunction
+
+  // A hold of one ID takes its bursts out of the choice and leaves the other
+  // IDs to the same draws as before.
+  task automatic hold_id(input bit on_write, input int unsigned id, input longint unsigned cycles);
+    if (on_write) b_id_held_until[id] = now + cycles + 1;
+    else r_id_held_until[id] = now + cycles + 1;
+  endtask
+
+  function automatic bit id_held(input bit on_write, input int unsigned id);
+    return now < (on_write ? b_id_held_until[id] : r_id_held_until[id]);
   endfunction
 
   // CHANNELS
@@ -213,7 +228,9 @@ module ovf_tb_axi_mem
       if (!(rsp_q.r_valid && !req_i.r_ready)) begin
         candidates.delete();
         for (int i = 0; i < NumIds; i++) begin
-          if (read_queue[i].size() != 0 && read_queue[i][0].ready <= now) candidates.push_back(i);
+          if (read_queue[i].size() != 0 && read_queue[i][0].ready <= now && !id_held(1'b0, i)) begin
+            candidates.push_back(i);
+          end
         end
         if (candidates.size() == 0 || stall() || held(1'b0)) begin
           rsp_q.r_valid <= 1'b0;
@@ -232,7 +249,9 @@ module ovf_tb_axi_mem
       if (!(rsp_q.b_valid && !req_i.b_ready)) begin
         candidates.delete();
         for (int i = 0; i < NumIds; i++) begin
-          if (resp_queue[i].size() != 0 && resp_queue[i][0].ready <= now) candidates.push_back(i);
+          if (resp_queue[i].size() != 0 && resp_queue[i][0].ready <= now && !id_held(1'b1, i)) begin
+            candidates.push_back(i);
+          end
         end
         if (candidates.size() == 0 || stall() || held(1'b1)) begin
           rsp_q.b_valid <= 1'b0;

@@ -469,16 +469,25 @@ module ovf_tb_top
         u_mem.add_error(low, high, on_read, on_write, resp);
       end
 
-      // axi_hold r|b CYCLES: RVALID or BVALID low from the next cycle on
+      // axi_hold r|b CYCLES [ID]: RVALID or BVALID low from the next cycle on,
+      // for every ID or for one
       "axi_hold": begin
-        if (tokens.size() != 3 || !(tokens[1] inside {"r", "b"}) || !to_number(
+        logic [63:0] id;
+        if (!(tokens.size() inside {3, 4}) || !(tokens[1] inside {"r", "b"}) || !to_number(
                 tokens[2], args_value
-            )) begin
+            ) || (tokens.size() == 4 && !(to_number(
+                tokens[3], id
+            ) && id < 64'(u_mem.NumIds)))) begin
           fail({where, ": bad arguments"});
           return;
         end
-        u_mem.hold(tokens[1] == "b", args_value);
-        log_line($sformatf("HOLD %s %0d %0d", tokens[1], cycle, args_value));
+        if (tokens.size() == 3) begin
+          u_mem.hold(tokens[1] == "b", args_value);
+          log_line($sformatf("HOLD %s %0d %0d", tokens[1], cycle, args_value));
+        end else begin
+          u_mem.hold_id(tokens[1] == "b", int'(id), args_value);
+          log_line($sformatf("HOLD %s %0d %0d %0d", tokens[1], cycle, args_value, id));
+        end
       end
 
       // watch INDEX ar|aw LOW HIGH: stamp the address handshakes in a range
@@ -583,6 +592,47 @@ module ovf_tb_top
           return;
         end
         log_line($sformatf("STILL %0d %0d %0d", args[0], cycle, last_reading));
+      end
+
+      // wait_turn CLIENT OTHER SPAN LIMIT: until the client's ENGINE_CYCLES
+      // has risen and then stayed the same over SPAN cycles in which the
+      // other client's rose, that is until the other client's turn follows
+      // one of the client's own
+      "wait_turn": begin
+        logic [31:0] own_before;
+        logic [31:0] own_after;
+        logic [31:0] other_before;
+        logic [31:0] other_after;
+        bit          rose;
+        bit          found;
+        if (!get_args(
+                tokens, 4, 0, args
+            ) || args[0] >= 64'(Clients) || args[1] >= 64'(Clients) || args[0] == args[1] ||
+                args[2] == 0) begin
+          fail({where, ": bad arguments"});
+          return;
+        end
+        when  = cycle;
+        rose  = 1'b0;
+        found = 1'b0;
+        reg_read(client_reg(int'(args[0]), RegEngineCycles), own_before, slverr);
+        reg_read(client_reg(int'(args[1]), RegEngineCycles), other_before, slverr);
+        while (!found && cycle - when < args[3]) begin
+          for (logic [63:0] i = 0; i < args[2]; i++) @(posedge clk);
+          reg_read(client_reg(int'(args[0]), RegEngineCycles), own_after, slverr);
+          reg_read(client_reg(int'(args[1]), RegEngineCycles), other_after, slverr);
+          if (slverr) fail($sformatf("%s: ENGINE_CYCLES refused", where));
+          found = rose && own_after == own_before && other_after != other_before;
+          rose = rose || own_after != own_before;
+          own_before = own_after;
+          other_before = other_after;
+        end
+        if (!found) begin
+          fail($sformatf("%s: no turn of client %0d followed one of client %0d within %0d cycles",
+                         where, args[1], args[0], args[3]));
+          return;
+        end
+        log_line($sformatf("TURN %0d %0d %0d %0d", args[0], cycle, own_after, other_after));
       end
 
       "mem": begin

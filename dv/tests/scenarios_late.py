@@ -12,7 +12,10 @@ from scenarios import ScenarioError  # noqa: E402
 from scenarios_buffers import BufferScene  # noqa: E402
 from scenarios_ends import BUILDS  # noqa: E402
 import scenarios_multi as sm  # noqa: E402
-from scenarios_multi import ABORT  # noqa: E402
+from scenarios_multi import ABORT, Flooder  # noqa: E402
+
+sys.path.insert(0, str(HERE.parent / "perf"))
+import step_report  # noqa: E402
 
 CLIENT = 0
 PARAMS = dict(r_min=0.0, r_max=1000.0, mnk=0xF81)
@@ -46,6 +49,23 @@ B_RELEASE = 400
 
 LIST_WATCH = 0
 RECORD_WATCH = 1
+
+# The reset client takes one quantum a turn and the busy client fifteen, so
+# the busy client's turn outlasts the latest release of the held responses.
+TURN_CLIENT = 3
+BUSY_CLIENT = 1
+OTHER_CLIENTS = (0, 2)
+QUANTUM = 128
+WEIGHTS = {TURN_CLIENT: 1, BUSY_CLIENT: 15}
+BUSY_FRAMES = 4
+TURN_SPAN = 80
+TURN_LIMIT = 20_000
+TURN_RELEASES = (400, 700, 1000)
+TURN_ENGINE = sc.client_reg(TURN_CLIENT, om.REG_ENGINE_CYCLES)
+
+# The step probe counts from the release of the power-on reset, which the
+# testbench holds for its first 8 cycles.
+STEP_LOG_OFFSET = 8
 
 
 # SCENE
@@ -288,6 +308,150 @@ def budget_records(name, variant):
     return s
 
 
+# SOFT RESET WHILE ANOTHER CLIENT'S TURN RUNS
+class TurnScene(LateScene):
+    """Four clients. The reset client waits for its turn behind a busy
+    client, with four record bursts outstanding and more records held in
+    the block, when its soft reset is written."""
+
+    def __init__(self, name, seed, variant):
+        super().__init__(name, seed, variant)
+        self.meta["steps"] = True
+
+    def extra_check(self, result):
+        problems, lines = super().extra_check(result)
+        text = (self.out_dir / f"{self.name}.log").read_text().splitlines()
+        engine = f"0x{TURN_ENGINE:08x}"
+        readings, reset, release = [], None, None
+        for line in text:
+            tok = line.split()
+            if tok[:2] == ["READ", engine]:
+                readings.append(int(tok[2], 0))
+            elif tok[:2] == ["SOFT_RESET", str(TURN_CLIENT)] and reset is None:
+                reset = int(tok[2])
+            elif tok[:2] == ["HOLD", "b"] and tok[3:5] == ["0", str(TURN_CLIENT)]:
+                release = int(tok[2])
+        if reset is None or release is None or len(readings) != 3:
+            return problems + ["premise: no SOFT_RESET line, no release of the held "
+                               "responses or not three ENGINE_CYCLES readings"], lines
+        completions = result["log"]["compl"].get(TURN_CLIENT, [])
+        aborted = [(cycle, words) for cycle, words in completions
+                   if words[1] & 0xF == om.STATUS_ABORTED]
+        lines.append(f"soft reset at cycle {reset}, write responses released at cycle "
+                     f"{release} ({release - reset} cycles later)")
+        problems += self.step_premises(reset, release, aborted[0][0] if aborted else None, lines)
+
+        before, at_reset, after = readings
+        lines.append(f"ENGINE_CYCLES of client {TURN_CLIENT}: {before} before the push, "
+                     f"{at_reset} just after the soft reset, {after} after the ABORTED "
+                     f"completion")
+        if after != at_reset:
+            problems.append(f"ENGINE_CYCLES of client {TURN_CLIENT} rose by "
+                            f"{(after - at_reset) & 0xFFFFFFFF} after the soft reset")
+        if not aborted:
+            problems.append(f"no ABORTED completion of client {TURN_CLIENT}")
+        else:
+            charged = aborted[0][1][5]
+            counted = (at_reset - before) & 0xFFFFFFFF
+            lines.append(f"ABORTED completion charged {charged} cycles, {counted} counted up "
+                         f"to the soft reset")
+            if charged != counted:
+                problems.append(f"ABORTED completion charged {charged} cycles, {counted} were "
+                                f"counted up to the soft reset")
+        return problems, lines
+
+    def step_premises(self, reset, release, aborted, lines):
+        """From the step log: no step of the reset client was in progress
+        at the reset, at least one birth record waited in the block, and the
+        busy client alone ran steps until the responses came back."""
+        path = self.out_dir / f"{self.name}.steps"
+        try:
+            steps = step_report.parse(path)
+        except (OSError, ValueError) as err:
+            return [f"premise: step log: {err}"]
+        for st in steps:
+            st["start"] += STEP_LOG_OFFSET
+            st["end"] += STEP_LOG_OFFSET
+        own = [st for st in steps if st["client"] == TURN_CLIENT and st["start"] < reset]
+        births = sum(1 for st in own if st["kind"] == "StepBirth")
+        later = [st["start"] for st in steps if st["client"] == TURN_CLIENT
+                 and reset <= st["start"] and (aborted is None or st["start"] < aborted)]
+        between = [st for st in steps if reset <= st["start"] < release]
+        lines.append(f"client {TURN_CLIENT}: {births} BIRTH steps before the soft reset, "
+                     f"the last ending at cycle {own[-1]['end'] if own else None}, and "
+                     f"steps from the reset to the ABORTED completion at cycles {later}")
+        problems = []
+        if any(st["end"] >= reset for st in own):
+            problems.append(f"premise: a step of client {TURN_CLIENT} was in progress at "
+                            f"the soft reset")
+        if births <= RECORDS_BEGUN:
+            problems.append(f"premise: {births} births before the soft reset, so no record "
+                            f"waited in the block")
+        if not between or any(st["client"] != BUSY_CLIENT for st in between):
+            clients = sorted({st["client"] for st in between})
+            problems.append(f"premise: steps of clients {clients} ran between the soft reset "
+                            f"and the release, not of client {BUSY_CLIENT} alone")
+        return problems
+
+
+def reset_turn(name, variant, release):
+    """The reset client's BIRTH pass waits for its next turn behind the
+    busy client, with write responses held. Its soft reset ends the frame at
+    once, so no burst of the frame may start after it, and neither the
+    completion nor ENGINE_CYCLES may be charged another step. The responses
+    return while the busy client's turn still runs."""
+    s = TurnScene(name, 375, variant)
+    c = TURN_CLIENT
+    s.write(om.REG_QUANTUM, QUANTUM)
+    for client, weight in WEIGHTS.items():
+        s.write(om.REG_WEIGHT_BASE + 4 * client, weight)
+    others = [Flooder(s, k, 760 + k, targets=4, clutter=2) for k in OTHER_CLIENTS]
+    busy = Flooder(s, BUSY_CLIENT, 761, targets=40, clutter=4)
+    s.setup_client(c, params=PARAMS)
+    for fl in others:
+        fl.good()
+    s.settle()
+
+    s.comment(f"client {BUSY_CLIENT} backlogged, client {c} with write responses held")
+    for _ in range(BUSY_FRAMES):
+        busy.good()
+    engine = f"apb_log 0x{TURN_ENGINE:04x}"
+    s.cmds.append(engine)
+    out = s.next_out_addr(c)
+    area = out + om.RECORD_BYTES * BIRTHS - 1
+    s.watch(RECORD_WATCH, "aw", out, area)
+    s.forbid("aw", out + om.RECORD_BYTES * RECORDS_BEGUN, area, 0)
+    s.cmds.append(f"axi_hold b {B_HOLD} {c}")
+    res = s.frame(c, line_of(BIRTHS, 10.0, 9.0), margins=False)
+    if res.births != BIRTHS or res.out_addr != out:
+        raise ScenarioError(f"{s.name}: {res.births} births at 0x{res.out_addr:x}")
+    s.begun = (out, res.records[:RECORDS_BEGUN], res.record_values[:RECORDS_BEGUN])
+    desc = s.frame_events(c)[-1]["addr"]
+    det_last = desc + om.DESC_BYTES + sc.DET_AREA - 1
+
+    s.cmds.append(f"wait_watch {RECORD_WATCH} {RECORDS_BEGUN} 0 {WAIT_LIMIT}")
+    s.cmds.append(f"wait_turn {c} {BUSY_CLIENT} {TURN_SPAN} {TURN_LIMIT}")
+    s.soft_reset(c, fate=ABORT)
+    s.forbid("aw", out, area, GRACE)
+    s.forbid("ar", desc, det_last, GRACE)
+    s.premises.append((RECORD_WATCH, "SOFT_RESET", 0, "record bursts"))
+    s.cmds.append(engine)
+    s.cmds.append(f"wait {release}")
+    s.cmds.append(f"axi_hold b 0 {c}")
+    s.wait_client(c)
+    s.cmds.append(engine)
+
+    s.comment("every client runs on")
+    res = s.frame(c, line_of(6, 15.0, 20.0, azimuth=-0.4), margins=False)
+    if res.births != 6:
+        raise ScenarioError(f"{s.name}: recovery frame gave {res.births} births")
+    for fl in others:
+        fl.good()
+    busy.good()
+    s.settle()
+    return s
+
+
 # REGISTRY
 def _single(fn, *args):
     return lambda: [fn(*args)]
@@ -305,10 +469,21 @@ def scenes(variant, suffix):
         for name, fn in ((f"late_reset_records{suffix}", reset_records),
                          (f"late_budget_records{suffix}", budget_records)):
             table[name] = _single(fn, name, variant)
+    if variant != "min":
+        table.update(turn_scenes(variant, suffix))
+    return table
+
+
+def turn_scenes(variant, suffix):
+    table = {}
+    for release in TURN_RELEASES:
+        name = f"late_reset_turn_{release}{suffix}"
+        table[name] = _single(reset_turn, name, variant, release)
     return table
 
 
 GROUPS = {
     "resets": scenes("default", ""),
     "resets-min": scenes("min", "_min"),
+    "resets-mixed": turn_scenes("mixed", "_mixed"),
 }

@@ -245,6 +245,7 @@ GROUPS = {
         **sl.GROUPS["resets"],
     },
     "resets-min": sl.GROUPS["resets-min"],
+    "resets-mixed": sl.GROUPS["resets-mixed"],
 }
 
 

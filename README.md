@@ -92,7 +92,7 @@ and the `softfloatpy` package.
 | `make lint` | Verilator `-Wall` and slang on each shipped build and on the 3/100/300 check build, and the freshness checks of the three generated packages, then `lint-rdp` |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net, then `elab-rdp` |
 | `make formal` | unbounded proofs of the partition guard, the track manager's partition check and port waits, the scheduler bound, the client queues' order and reservation, the read burst steering and the association's one-to-one invariant (at two and at four clients), with the proofs expected to fail listed in `formal/known_failures.txt` (none) |
-| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets` (also the scenes that hold read data or write responses while a frame ends by BUDGET or soft reset, on the default and the 1/64/256 builds), with the expected failures listed in `dv/tests/known_failures.txt`, and the range-Doppler tests below |
+| `make test` | unit testbenches, each from random initial state, and the top-level suites `test-host`, `test-e2e`, `test-multi`, `test-review`, `test-assoc`, `test-perf` (frame time and its step checks), `test-ends` (also on a 3/100/300 build), `test-buffers`, `test-fairshare` and `test-resets` (also the scenes that hold read data or write responses while a frame ends by BUDGET or soft reset, on the default and the 1/64/256 builds, and a soft reset of a client that waits for its turn behind another, on the default and the 4/64/256 builds), with the expected failures listed in `dv/tests/known_failures.txt`, and the range-Doppler tests below |
 | `make coverage` | runs `make test`, then merges the line, branch and cover-point data of its runs and checks them against the test plan (`doc/test_plan.rst`) |
 | `make mutants` | the 30 live one-line mutants of `dv/mutants/table.tsv`, each against its unit test, `MUTANT_JOBS` at a time, and `mutants-rdp` |
 | `make steps` | the largest engine step of each kind in four top-level scenes against the specification's step budgets (outside CI) |
