@@ -185,9 +185,28 @@ module ovf_det_store
     end
   end
 
-  assign rejected_o  = rejected_q[load_buffer_q];
-  assign stored_o    = stored_q[run_buffer_i];
-  assign fences_o    = fences_q[run_buffer_i];
+  assign rejected_o = rejected_q[load_buffer_q];
+
+  // RUN BUFFER COPY
+  // The count and fences of the run buffer leave from registers to keep
+  // run_buffer_i off the output paths. They lag a change of the run buffer
+  // or of its contents by one cycle, which no reader sees, because a frame
+  // reads its list only well after its promotion and its load.
+  logic [DetCountWidth-1:0] run_stored_q;
+  f32_t                     run_fences_q [FencesPerClient];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_stored_q <= '0;
+      run_fences_q <= '{default: F32PosInf};
+    end else begin
+      run_stored_q <= stored_q[run_buffer_i];
+      run_fences_q <= fences_q[run_buffer_i];
+    end
+  end
+
+  assign stored_o = run_stored_q;
+  assign fences_o = run_fences_q;
 
   // RANGE MARKS
   // Row k of a buffer holds the range of the last detection of every group of
@@ -408,6 +427,18 @@ module ovf_det_store
     !error_q[load_buffer_q] && stored_q[load_buffer_q] != '0
     |-> f32_le(fences_q[load_buffer_q][0], last_range_q));
   a_beat_known: assert property (load_beat_valid_i |-> !$isunknown(load_beat_i));
+
+  // Run buffer copy against the live values
+  logic run_copy_current;
+
+  always_comb begin
+    run_copy_current = run_stored_q == stored_q[run_buffer_i];
+    for (int f = 0; f < FencesPerClient; f++) begin
+      run_copy_current &= run_fences_q[f] == fences_q[run_buffer_i][f];
+    end
+  end
+
+  a_read_sees_run_copy: assert property (rd_en_i || mark_rd_en_i |-> run_copy_current);
 `endif
 
 endmodule

@@ -679,6 +679,14 @@ module ovf_top
                                    u_part_guard.rd_slot_q.valid == rd_chk_valid);
   a_wr_slot_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    u_part_guard.wr_slot_q.valid == wr_chk_valid);
+
+  // A frame reads its list's count and fences only once the store's copy
+  // has caught up with the promotion and the load
+  for (genvar c = 0; c < Clients; c++) begin : g_list_checks
+    a_list_copy_current: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                          g_client[c].u_frame_ctl.list_in_use
+                                          |-> g_client[c].u_det_store.run_copy_current);
+  end
 `endif
 
 endmodule

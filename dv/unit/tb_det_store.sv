@@ -183,11 +183,109 @@ module tb_det_store #(
                     expect_dropped[buffer]));
   endtask
 
+  function automatic bit fences_are(input logic [31:0] expected [FencesPerClient]);
+    foreach (fences[f]) begin
+      if (fences[f] != expected[f]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // RUN BUFFER COPY
+  // The count and fences leave from registers. They keep their values in the
+  // cycle that the run buffer or its contents change, and follow in the next.
+  task automatic select_run(input ovf_buffer_t buffer);
+    logic [DetCountWidth-1:0] stored_before;
+    logic [31:0]              fences_before [FencesPerClient];
+    @(negedge clk);
+    stored_before = stored;
+    foreach (fences[f]) fences_before[f] = fences[f];
+    run_buffer = buffer;
+    #1;
+    check(stored == stored_before && fences_are(fences_before),
+          $sformatf("count or fences followed run buffer %0d in the cycle it was selected",
+                    buffer));
+    @(negedge clk);
+  endtask
+
+  // A read error or a clear empties the run buffer
+  task automatic empty_run_buffer(input bit read_error);
+    logic [DetCountWidth-1:0] stored_before;
+    logic [31:0]              fences_before [FencesPerClient];
+    logic [31:0]              empty [FencesPerClient];
+    @(negedge clk);
+    stored_before = stored;
+    foreach (fences[f]) begin
+      fences_before[f] = fences[f];
+      empty[f] = Inf;
+    end
+    if (read_error) begin
+      load_error = 1'b1;
+    end else begin
+      clear = ovf_buffer_mask_t'(1) << run_buffer;
+    end
+    @(negedge clk);
+    load_error = 1'b0;
+    clear      = '0;
+    check(stored == stored_before && fences_are(fences_before),
+          $sformatf("count or fences emptied with the run buffer (%s)",
+                    read_error ? "read error" : "clear"));
+    @(negedge clk);
+    check(stored == '0 && fences_are(empty),
+          $sformatf("count or fences not empty a cycle after the run buffer (%s)",
+                    read_error ? "read error" : "clear"));
+  endtask
+
+  // Loads the list into the run buffer and checks in every cycle that the
+  // count and fences are the store's of the cycle before. Every detection of
+  // the list must be kept and the buffer must start empty. Second beats are
+  // told apart by the dead_beef word that send_list puts into them.
+  task automatic load_run_buffer();
+    bit          loading;
+    int          taken;
+    int          taken_before;
+    logic [31:0] range;
+    logic [31:0] live [FencesPerClient];
+    logic [31:0] live_before [FencesPerClient];
+    int          watched;
+    loading      = 1;
+    taken        = 0;
+    taken_before = 0;
+    range        = '0;
+    watched      = 0;
+    foreach (live[f]) begin
+      live[f]        = Inf;
+      live_before[f] = Inf;
+    end
+    fork
+      begin
+        load_list(run_buffer, 0);
+        loading = 0;
+      end
+      while (loading) begin
+        @(negedge clk);
+        check(32'(stored) == taken_before && fences_are(live_before),
+              $sformatf("count %0d during the run buffer's load, expected %0d", stored,
+                        taken_before));
+        watched++;
+        taken_before = taken;
+        foreach (live[f]) live_before[f] = live[f];
+        if (beat_valid && beat[63:32] == 32'hdead_beef) begin
+          if (taken % FenceStride == 0) live[taken / FenceStride] = range;
+          taken++;
+        end else if (beat_valid) begin
+          range = beat[31:0];
+        end
+      end
+    join
+    check(taken == list_range.size() && watched > 2 * taken,
+          $sformatf("run buffer load took %0d of %0d detections in %0d cycles", taken,
+                    list_range.size(), watched));
+  endtask
+
   // Reads the whole buffer as the running frame's and checks count, fences and marks
   task automatic check_buffer(input ovf_buffer_t buffer);
     ovf_det_t data;
-    run_buffer <= buffer;
-    @(posedge clk);
+    select_run(buffer);
     foreach (expect_entry[buffer][k]) begin
       read_entry(k, data);
       check(data == expect_entry[buffer][k],
@@ -234,8 +332,7 @@ module tb_det_store #(
     bit          mark_pipe [ReadCycles + 1];
     logic [31:0] fence0;
     int          count;
-    run_buffer <= buffer;
-    @(posedge clk);
+    select_run(buffer);
     count  = expect_entry[buffer].size();
     fence0 = fences[0];
     foreach (valid_pipe[i]) valid_pipe[i] = 0;
@@ -434,6 +531,24 @@ module tb_det_store #(
     @(posedge clk);
     clear <= '0;
     @(posedge clk);
+    expect_empty(1);
+    check_buffer(1);
+    check_buffer(0);
+
+    // RUN BUFFER'S OWN CHANGES
+    // A frame's list may load into the run buffer before the frame uses it,
+    // and the buffer empties on a read error and on a clear.
+    select_run(1);
+    rising_list(70, 2.0, 32'h0);
+    load_run_buffer();
+    check_buffer(1);
+    empty_run_buffer(1'b1);
+    expect_empty(1);
+    check_buffer(1);
+    rising_list(70, 5.0, 32'h0);
+    load_run_buffer();
+    check_buffer(1);
+    empty_run_buffer(1'b0);
     expect_empty(1);
     check_buffer(1);
     check_buffer(0);
