@@ -311,6 +311,12 @@ to the first pair whose mark is not below the edge, so at most one detection
 below the window is read. Marks at or past the stored count are ignored,
 because the rows are not cleared between lists.
 
+The store passes the fences and the stored count of the run buffer to the
+gate unit from registers, one cycle behind the buffer selection and the
+buffer's contents. A frame reads them from its GATE pass on, well after its
+promotion and its load, so the delay costs no step time. The top level
+checks this with ``a_list_copy_current``.
+
 The two buffers of a client keep their marks in one RAM, with the buffer as
 the top row bit. In the full build that is 64 rows of 512 bits, or 8 macros
 of 64x64 for each client. The mark read of GATE always takes the port in its

@@ -67,7 +67,11 @@ out after them.
   after the repair on global route parasitics, with an internal router error
   (GRT-0183, heap underflow in the 3D maze route) and no overflow. The
   second run, without that repair, was stopped in global route. Clock tree
-  synthesis had inserted 3,516 hold buffers.
+  synthesis had inserted 3,516 hold buffers. After clock tree synthesis the
+  worst slow setup slack was -0.181 ns with 176 failing endpoints, all on
+  ``stored_o`` and ``fences_o``, which were then combinational from
+  ``run_buffer_i``. They now leave from registers, and the unit has not been
+  laid out again.
 * ``ovf_lane`` and ``ovf_part_guard`` were laid out a sixth time from the
   same RTL and constraints as the fifth runs below. They reached detailed
   route again with slow setup +0.179 and +0.061 and fast hold +0.203 and
@@ -145,12 +149,13 @@ Weaknesses
   tested, and ``a_birth_into_free`` would catch a wrong slot in simulation.
 * The birth candidate search registers the stored count beside its group
   results, so every result answers the held bits and the count of one cycle,
-  two cycles later. After a client clear it can therefore still name a
-  detection of the cleared store for two cycles. Frame control starts no
-  BIRTH step that soon after a clear, which was read in the RTL and is not
-  checked by an assertion. The search's assertions and its unit test at 256,
-  280, 300 and 1,000 detections check every result, with the count rising
-  and cleared during searches.
+  two cycles later. The count itself comes from the detection store's
+  registered copy, one cycle behind the buffer. After a client clear the
+  search can therefore still name a detection of the cleared store for three
+  cycles. Frame control starts no BIRTH step that soon after a clear, which
+  was read in the RTL and is not checked by an assertion. The search's
+  assertions and its unit test at 256, 280, 300 and 1,000 detections check
+  every result, with the count rising and cleared during searches.
 * With a track count that the client count does not divide, the reset
   partitions of the RTL and the model give every client ``Tracks / Clients``
   slots, rounded down, so that the last slots belong to no client until

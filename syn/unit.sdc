@@ -124,8 +124,8 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               unit's fences_o. They reach the buffer and mark SRAM pins
 #               through an address multiplexer. Read data leave from the flop
 #               behind the buffer macros (read latency two in the block), the
-#               marks from flops, the counts and fences through the run
-#               buffer multiplexer.
+#               marks and the run buffer's count and fences from flops, the
+#               rejected count through a multiplexer behind flops.
 # A few ports still pass through a unit without a flop: the scheduler's
 # eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
 # the guard (one gate), and the engine and gate request to ready paths of the
@@ -136,9 +136,9 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 # request readies, the check slot outputs and wr_beat_ready_o of the AXI
 # manager. In frame control desc_valid_i and global_enable_i reach desc_pop_o
 # and has_work_o, and in the detection store load_beat_valid_i reaches
-# load_done_o (one gate) and run_buffer_i the counts and fences. Such a path
-# has 20% of the period here. The whole path, from the driving flop through
-# both units, is timed by make synth on the full build.
+# load_done_o (one gate). Such a path has 20% of the period here. The whole
+# path, from the driving flop through both units, is timed by make synth on
+# the full build.
 
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs

@@ -202,9 +202,11 @@ of their RTL that the known issues name.
 
 In this release the host units and the detection store were laid out for
 the first time, and the lane and the partition guard a sixth time, all from
-the RTL of commit d03352b, whose lane, guard, host units and detection store
-differ from this release in comments and assertions only, on a machine
-shared with synthesis and the test suites. The client queue finished, and
+the RTL of commit d03352b, on a machine shared with synthesis and the test
+suites. The lane, guard and host units of that commit differ from this
+release in comments and assertions only. The detection store has since
+registered its run buffer's count and fences, which failed setup in its
+run (see the known issues). The client queue finished, and
 every other run was stopped when this release was cut. The table gives the stage each
 unit reached in its best run and its corner timing, worst slack and total
 negative slack in ns, from the routed database for `ovf_sched` and with
