@@ -65,13 +65,14 @@ export IO_PLACER_V = Metal2 Metal4
 # The detection store is built with the read latency of the block, which
 # registers the macro read data before the store's outputs. Its macros are
 # placed by syn/det_store_macros.tcl in four rows facing two logic bands of
-# 160 um. The macro placer had stacked them with their pin edges facing
-# narrow channels, which global route could not fill.
+# 160 um, with strips of logic about 160 um wide on the left and right edges
+# that carry the pins. The macro placer had stacked them with their pin
+# edges facing narrow channels, which global route could not fill.
 ifeq ($(OVF_TOP),ovf_det_store)
 export VERILOG_TOP_PARAMS    = ReadLatency 2
 export CORE_UTILIZATION      =
-export DIE_AREA              = 0 0 2530 1207
-export CORE_AREA             = 17.5 17.5 2512.5 1189.5
+export DIE_AREA              = 0 0 2770 1207
+export CORE_AREA             = 17.5 17.5 2752.5 1189.5
 export MACRO_PLACEMENT_TCL   = $(OVF_ROOT)/syn/det_store_macros.tcl
 export POST_MACRO_PLACE_TCL  = $(OVF_ROOT)/syn/macro_halo.tcl
 export PLACE_PINS_ARGS       = -exclude bottom:* -exclude top:*

@@ -1,8 +1,8 @@
 # The twelve macros of the detection store are all 784 um wide. They stand in
 # four rows of three: the four run buffers and two mark macros in the outer
 # rows, pins turned inward, and the other six mark macros back to back in the
-# middle, so every pin edge faces one of two logic bands. The core width and
-# height come from syn/config.mk.
+# middle, so every pin edge faces one of two logic bands. The rows are
+# centred, and the core width and height come from syn/config.mk.
 set column_gap 30.0
 set edge_gap   20.0
 set pair_gap   10.0
