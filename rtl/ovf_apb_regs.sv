@@ -51,6 +51,7 @@ module ovf_apb_regs
   localparam int unsigned PageBits = 12;
   localparam int unsigned PartStrideBits = $clog2(RegPartStride);
   localparam int unsigned PartAreaBits = $clog2(RegActiveBase - RegStageBase);
+  localparam int unsigned ComplIndexWidth = $clog2(ComplWords);
 
   // Reset values of the client parameters
   localparam f32_t ResetVarRange = 32'h3c23_d70a;  // 0.01
@@ -131,7 +132,12 @@ module ovf_apb_regs
     endcase
   endfunction
 
-  // ACCESS DECODE
+  // SETUP PHASE DECODE
+  // PREADY is high out of reset, so the request of every access phase was
+  // already on the bus in the cycle before it, as the setup phase or as a
+  // wait state under reset. The decode below works on that cycle and is
+  // registered, and the access phase only combines the registered decode
+  // with PSEL, PENABLE and the status inputs.
   logic          access;
   logic          write;
   logic          privileged;
@@ -191,21 +197,49 @@ module ovf_apb_regs
   ovf_params_t                       params_q                                         [Clients];
 
   // READ MUX AND ERRORS
+  // Registers that only an APB write changes, the committed partitions
+  // among them, are read here one cycle early. No write completes between a
+  // setup phase and its access phase, so the value is the one the access
+  // phase holds. The soft reset pulse comes in the cycle after the access
+  // phase of its CTRL write, which is never an access phase, and frame
+  // control reports busy from the cycle after the pulse. The pulse is
+  // therefore taken here, where it refuses a push and reads as CTRL[1] and
+  // STATUS[1]. Status inputs and the fault bits are only selected here and
+  // read in the access phase.
+  typedef struct packed {
+    logic                  ctrl;
+    logic                  status;
+    logic                  irq_status;
+    logic                  engine_cycles;
+    logic                  frames;
+    logic [ComplWords-1:0] completion;
+  } live_select_t;
+
   logic                              hit;  // a register occupies the offset
   logic                              read_only;
   logic                              refused;  // a write that the register turns down
   logic           [            31:0] rdata;
-  logic                              soft_reset_running;
+  logic                              fault_select;
+  live_select_t                      live_select                                      [Clients];
+  logic           [     Clients-1:0] push_select;
+  logic           [     Clients-1:0] pop_select;
+  logic           [     Clients-1:0] clear_select;
+  logic           [     Clients-1:0] commit_select;
   logic                              commit_index_ok;
 
-  assign soft_reset_running = soft_reset_busy_i[client] || soft_reset_q[client];
-  assign commit_index_ok    = (wdata < 32'(Clients));
+  assign commit_index_ok = (wdata < 32'(Clients));
 
   always_comb begin
-    hit       = 1'b0;
-    read_only = 1'b0;
-    refused   = 1'b0;
-    rdata     = '0;
+    hit           = 1'b0;
+    read_only     = 1'b0;
+    refused       = 1'b0;
+    rdata         = '0;
+    fault_select  = 1'b0;
+    live_select   = '{default: '0};
+    push_select   = '0;
+    pop_select    = '0;
+    clear_select  = '0;
+    commit_select = '0;
 
     if (global_page) begin
       hit = 1'b1;
@@ -230,10 +264,13 @@ module ovf_apb_regs
           refused = (wdata[QuantumWidth-1:0] == '0);
         end
         RegFault: begin
-          rdata = 32'(fault_q);
+          fault_select = 1'b1;
         end
         RegCommit: begin
-          refused = !commit_index_ok || !commit_ready_i[narrow(wdata)];
+          refused = !commit_index_ok;
+          if (commit_index_ok && privileged) begin
+            commit_select[narrow(wdata)] = 1'b1;
+          end
         end
         default: begin
           if (weight_hit) begin
@@ -253,44 +290,39 @@ module ovf_apb_regs
       hit = 1'b1;
       unique case (offset)
         RegCtrl: begin
-          rdata = {30'b0, soft_reset_running, enable_q[client]};
+          rdata = {30'b0, soft_reset_q[client], enable_q[client]};
+          live_select[client].ctrl = 1'b1;
         end
         RegStatus: begin
           read_only = 1'b1;
-          rdata = {
-            19'b0,
-            irq_status_i[client],
-            1'b0,
-            compl_level_i[client],
-            1'b0,
-            desc_level_i[client],
-            2'b0,
-            soft_reset_running,
-            frame_busy_i[client]
-          };
+          rdata     = {30'b0, soft_reset_q[client], 1'b0};
+          live_select[client].status = 1'b1;
         end
         RegDescLo: begin
           rdata = desc_lo_q[client];
         end
         RegDescHi: begin
           rdata   = desc_hi_q[client];
-          refused = !push_ok_i[client] || soft_reset_running;
+          refused = soft_reset_q[client];
+          push_select[client] = 1'b1;
         end
         RegComplPop: begin
+          pop_select[client] = 1'b1;
         end
         RegIrqStatus: begin
-          rdata = 32'(irq_status_i[client]);
+          live_select[client].irq_status = 1'b1;
+          clear_select[client] = wdata[0];
         end
         RegIrqEnable: begin
           rdata = 32'(irq_enable_q[client]);
         end
         RegEngineCycles: begin
           read_only = 1'b1;
-          rdata     = 32'(engine_cycles_i[client]);
+          live_select[client].engine_cycles = 1'b1;
         end
         RegFrames: begin
           read_only = 1'b1;
-          rdata     = 32'(frames_i[client]);
+          live_select[client].frames = 1'b1;
         end
         RegRefused: begin
           read_only = 1'b1;
@@ -312,9 +344,7 @@ module ovf_apb_regs
         default: begin
           if (offset >= RegComplBase && offset < RegComplPop && offset[1:0] == 2'b00) begin
             read_only = 1'b1;
-            if (compl_valid_i[client]) begin
-              rdata = compl_word(compl_head_i[client], 32'(offset - RegComplBase) >> 2);
-            end
+            live_select[client].completion[ComplIndexWidth'((offset - RegComplBase) >> 2)] = 1'b1;
           end else begin
             hit = 1'b0;
           end
@@ -324,29 +354,134 @@ module ovf_apb_regs
   end
 
   logic slverr;
-  logic write_ok;
-  logic push_refused;
 
   assign slverr = !hit
                || (write && read_only)
                || (write && global_page && !privileged)
                || (write && refused);
 
-  assign write_ok = access && write && !slverr;
-  assign push_refused = access && write && client_page && hit && (offset == RegDescHi) && refused;
+  // REGISTERED DECODE
+  // These flops have no reset, so that a setup phase in the last cycle of
+  // reset is decoded for the access phase in the first cycle after it.
+  // access_q marks the access phase for the register writes, which keeps
+  // PSEL and PENABLE off the enables of every register. A transfer goes on
+  // after every cycle with PSEL high except the one that completes it.
+  logic                   access_q;
+  logic                   write_q;
+  logic [           31:0] wdata_q;
+  logic [           11:0] offset_q;
+  logic                   global_page_q;
+  logic                   client_page_q;
+  index_t                 client_q;
+  logic                   weight_hit_q;
+  index_t                 weight_client_q;
+  logic                   stage_hit_q;
+  index_t                 part_client_q;
+  logic [           11:0] part_field_q;
+  logic                   slverr_q;
+  logic [           31:0] rdata_q;
+  logic                   fault_select_q;
+  live_select_t           live_select_q [Clients];
+  logic [    Clients-1:0] push_select_q;
+  logic [    Clients-1:0] pop_select_q;
+  logic [    Clients-1:0] clear_select_q;
+  logic [    Clients-1:0] commit_select_q;
+
+  always_ff @(posedge clk_i) begin
+    access_q        <= apb_req_i.psel && !(access && apb_rsp_o.pready);
+    write_q         <= write;
+    wdata_q         <= wdata;
+    offset_q        <= offset;
+    global_page_q   <= global_page;
+    client_page_q   <= client_page;
+    client_q        <= client;
+    weight_hit_q    <= weight_hit;
+    weight_client_q <= weight_client;
+    stage_hit_q     <= stage_hit;
+    part_client_q   <= part_client;
+    part_field_q    <= part_field;
+    slverr_q        <= slverr;
+    rdata_q         <= write ? '0 : rdata;
+    fault_select_q  <= fault_select && !write;
+    for (int unsigned c = 0; c < Clients; c++) begin
+      live_select_q[c] <= write ? '0 : live_select[c];
+    end
+    push_select_q   <= write ? push_select : '0;
+    pop_select_q    <= write ? pop_select : '0;
+    clear_select_q  <= write ? clear_select : '0;
+    commit_select_q <= write ? commit_select : '0;
+  end
+
+  // ACCESS PHASE
+  logic [       31:0] live_rdata;
+  logic               push_refused;
+  logic               commit_refused;
+
+  // Only one client's words are ever selected, so its queue's valid gates
+  // the whole completion read.
+  always_comb begin
+    logic [31:0] completion;
+    logic        completion_valid;
+
+    live_rdata       = fault_select_q ? 32'(fault_q) : '0;
+    completion       = '0;
+    completion_valid = 1'b0;
+    for (int unsigned c = 0; c < Clients; c++) begin
+      if (live_select_q[c].ctrl || live_select_q[c].status) begin
+        live_rdata[1] |= soft_reset_busy_i[c];
+      end
+      if (live_select_q[c].status) begin
+        live_rdata |= {
+          19'b0,
+          irq_status_i[c],
+          1'b0,
+          compl_level_i[c],
+          1'b0,
+          desc_level_i[c],
+          3'b0,
+          frame_busy_i[c]
+        };
+      end
+      if (live_select_q[c].irq_status) begin
+        live_rdata |= 32'(irq_status_i[c]);
+      end
+      if (live_select_q[c].engine_cycles) begin
+        live_rdata |= 32'(engine_cycles_i[c]);
+      end
+      if (live_select_q[c].frames) begin
+        live_rdata |= 32'(frames_i[c]);
+      end
+      for (int unsigned word = 0; word < ComplWords; word++) begin
+        if (live_select_q[c].completion[word]) begin
+          completion |= compl_word(compl_head_i[c], word);
+        end
+      end
+      completion_valid |= (live_select_q[c].completion != '0) && compl_valid_i[c];
+    end
+    if (completion_valid) begin
+      live_rdata |= completion;
+    end
+  end
+
+  assign push_refused   = |(push_select_q & ~push_ok_i) || |(push_select_q & soft_reset_busy_i);
+  assign commit_refused = |(commit_select_q & ~commit_ready_i);
+
+  logic write_ok;
+
+  assign write_ok = access_q && write_q && !slverr_q;
 
   always_comb begin
     apb_rsp_o         = '0;
     // Answer nothing while in reset, then every access in its access phase
     apb_rsp_o.pready  = rst_ni;
-    apb_rsp_o.pslverr = access && slverr;
-    apb_rsp_o.prdata  = (access && !write) ? rdata : '0;
+    apb_rsp_o.pslverr = access && (slverr_q || push_refused || commit_refused);
+    apb_rsp_o.prdata  = access ? (rdata_q | live_rdata) : '0;
   end
 
   // GLOBAL PAGE WRITES
   logic global_write;
 
-  assign global_write = write_ok && global_page;
+  assign global_write = write_ok && global_page_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,23 +492,23 @@ module ovf_apb_regs
         stage_q[c]  <= reset_partition(c);
       end
     end else if (global_write) begin
-      if (offset == RegEnable) begin
-        global_enable_q <= wdata[0];
+      if (offset_q == RegEnable) begin
+        global_enable_q <= wdata_q[0];
       end
-      if (offset == RegQuantum) begin
-        quantum_q <= wdata[QuantumWidth-1:0];
+      if (offset_q == RegQuantum) begin
+        quantum_q <= wdata_q[QuantumWidth-1:0];
       end
-      if (weight_hit) begin
-        weight_q[weight_client] <= wdata[WeightWidth-1:0];
+      if (weight_hit_q) begin
+        weight_q[weight_client_q] <= wdata_q[WeightWidth-1:0];
       end
-      if (stage_hit) begin
-        case (part_field)
-          PartTrackFirst: stage_q[part_client].first <= wdata[SlotWidth-1:0];
-          PartTrackLast:  stage_q[part_client].last <= wdata[SlotWidth-1:0];
-          PartBaseLo:     stage_q[part_client].base[31:0] <= wdata;
-          PartBaseHi:     stage_q[part_client].base[63:32] <= wdata;
-          PartLimitLo:    stage_q[part_client].limit[31:0] <= wdata;
-          default:        stage_q[part_client].limit[63:32] <= wdata;
+      if (stage_hit_q) begin
+        case (part_field_q)
+          PartTrackFirst: stage_q[part_client_q].first <= wdata_q[SlotWidth-1:0];
+          PartTrackLast:  stage_q[part_client_q].last <= wdata_q[SlotWidth-1:0];
+          PartBaseLo:     stage_q[part_client_q].base[31:0] <= wdata_q;
+          PartBaseHi:     stage_q[part_client_q].base[63:32] <= wdata_q;
+          PartLimitLo:    stage_q[part_client_q].limit[31:0] <= wdata_q;
+          default:        stage_q[part_client_q].limit[63:32] <= wdata_q;
         endcase
       end
     end
@@ -385,19 +520,19 @@ module ovf_apb_regs
       fault_q <= '0;
     end else begin
       fault_q <= part_fault_i
-               | (fault_q & ~((global_write && offset == RegFault) ? wdata[Clients-1:0] : '0));
+               | (fault_q & ~((global_write && offset_q == RegFault) ? wdata_q[Clients-1:0] : '0));
     end
   end
 
-  assign commit_valid_o  = global_write && (offset == RegCommit);
-  assign commit_client_o = ClientWidth'(wdata);
+  assign commit_valid_o  = access && |(commit_select_q & commit_ready_i);
+  assign commit_client_o = ClientWidth'(wdata_q);
 
   // CLIENT PAGE WRITES
   logic [Clients-1:0] client_write;
 
   always_comb begin
     for (int unsigned c = 0; c < Clients; c++) begin
-      client_write[c] = write_ok && client_page && (client == index_t'(c));
+      client_write[c] = write_ok && client_page_q && (client_q == index_t'(c));
     end
   end
 
@@ -428,36 +563,37 @@ module ovf_apb_regs
       end
     end else begin
       for (int unsigned c = 0; c < Clients; c++) begin
-        soft_reset_q[c] <= client_write[c] && (offset == RegCtrl) && wdata[CtrlSoftReset]
+        soft_reset_q[c] <= client_write[c] && (offset_q == RegCtrl) && wdata_q[CtrlSoftReset]
                         && !soft_reset_busy_i[c] && !soft_reset_q[c];
 
         // DESC_HI takes the written value even when the push is refused
-        if (access && write && client_page && client == index_t'(c) && offset == RegDescHi) begin
-          desc_hi_q[c] <= wdata;
+        if (access_q && push_select_q[c]) begin
+          desc_hi_q[c] <= wdata_q;
         end
-        if (push_refused && client == index_t'(c)) begin
+        if (access_q && push_select_q[c]
+            && (slverr_q || !push_ok_i[c] || soft_reset_busy_i[c])) begin
           refused_q[c] <= refused_q[c] + 1'b1;
         end
 
         if (client_write[c]) begin
-          case (offset)
-            RegCtrl:       enable_q[c] <= wdata[CtrlEnable];
-            RegDescLo:     desc_lo_q[c] <= wdata;
-            RegIrqEnable:  irq_enable_q[c] <= wdata[0];
-            RegVarRange:   params_q[c].var_range <= wdata;
-            RegVarAzimuth: params_q[c].var_azimuth <= wdata;
-            RegVarDoppler: params_q[c].var_doppler <= wdata;
-            RegQ:          params_q[c].q <= wdata;
-            RegGamma:      params_q[c].gamma <= wdata;
-            RegP0Pos:      params_q[c].p0_pos <= wdata;
-            RegP0Vel:      params_q[c].p0_vel <= wdata;
-            RegP0Acc:      params_q[c].p0_acc <= wdata;
-            RegRMin:       params_q[c].r_min <= wdata;
-            RegRMax:       params_q[c].r_max <= wdata;
+          case (offset_q)
+            RegCtrl:       enable_q[c] <= wdata_q[CtrlEnable];
+            RegDescLo:     desc_lo_q[c] <= wdata_q;
+            RegIrqEnable:  irq_enable_q[c] <= wdata_q[0];
+            RegVarRange:   params_q[c].var_range <= wdata_q;
+            RegVarAzimuth: params_q[c].var_azimuth <= wdata_q;
+            RegVarDoppler: params_q[c].var_doppler <= wdata_q;
+            RegQ:          params_q[c].q <= wdata_q;
+            RegGamma:      params_q[c].gamma <= wdata_q;
+            RegP0Pos:      params_q[c].p0_pos <= wdata_q;
+            RegP0Vel:      params_q[c].p0_vel <= wdata_q;
+            RegP0Acc:      params_q[c].p0_acc <= wdata_q;
+            RegRMin:       params_q[c].r_min <= wdata_q;
+            RegRMax:       params_q[c].r_max <= wdata_q;
             RegMnk: begin
-              params_q[c].m <= wdata[3:0];
-              params_q[c].n <= wdata[7:4];
-              params_q[c].k <= wdata[11:8];
+              params_q[c].m <= wdata_q[3:0];
+              params_q[c].n <= wdata_q[7:4];
+              params_q[c].k <= wdata_q[11:8];
             end
             default:       ;
           endcase
@@ -467,19 +603,16 @@ module ovf_apb_regs
   end
 
   // PUSH, POP AND INTERRUPT CLEAR
-  // A soft reset refuses pushes from the cycle of its pulse, before frame
-  // control reports busy.
   always_comb begin
     for (int unsigned c = 0; c < Clients; c++) begin
-      push_valid_o[c] = access && write && client_page && (client == index_t'(c))
-                     && (offset == RegDescHi) && !soft_reset_q[c] && !soft_reset_busy_i[c];
-      compl_pop_o[c] = client_write[c] && (offset == RegComplPop);
-      irq_clear_o[c] = client_write[c] && (offset == RegIrqStatus) && wdata[0];
+      push_valid_o[c] = access && push_select_q[c] && !slverr_q && !soft_reset_busy_i[c];
+      compl_pop_o[c] = access && pop_select_q[c];
+      irq_clear_o[c] = access && clear_select_q[c];
     end
   end
 
-  assign push_entry_o.addr   = {wdata, desc_lo_q[client]};
-  assign push_entry_o.params = params_q[client];
+  assign push_entry_o.addr   = {wdata_q, desc_lo_q[client_q]};
+  assign push_entry_o.params = params_q[client_q];
 
   // OUTPUTS
   assign global_enable_o     = global_enable_q;

@@ -91,17 +91,20 @@ module tb_apb_regs;
 
   // APB REQUESTER
   // Inputs change after the falling edge and the response is sampled just
-  // before the rising edge that ends the access phase.
+  // before the rising edge that ends the access phase. A transfer starts on
+  // the falling edge it is called at and returns on the falling edge that
+  // ends its access phase, where the next transfer can start at once.
   logic            [ClientCount-1:0] seen_push;
   logic            [ClientCount-1:0] seen_pop;
   logic            [ClientCount-1:0] seen_clear;
   logic                              seen_commit;
   logic            [ClientWidth-1:0] seen_commit_client;
   ovf_desc_entry_t                   seen_entry;
+  event                              setup_begins;
+  event                              access_begins;
 
-  task automatic access (input logic write, input logic [31:0] addr, input logic [31:0] wdata,
-                         input logic [2:0] prot, output logic [31:0] rdata, output logic slverr);
-    @(negedge clk);
+  task automatic transfer(input logic write, input logic [31:0] addr, input logic [31:0] wdata,
+                          input logic [2:0] prot, output logic [31:0] rdata, output logic slverr);
     apb_req.paddr   = addr;
     apb_req.pwrite  = write;
     apb_req.pwdata  = wdata;
@@ -109,8 +112,10 @@ module tb_apb_regs;
     apb_req.pstrb   = write ? 4'hf : 4'h0;
     apb_req.psel    = 1'b1;
     apb_req.penable = 1'b0;
+    ->setup_begins;
     @(negedge clk);
     apb_req.penable = 1'b1;
+    ->access_begins;
     #4;
     if (!apb_rsp.pready) fail("PREADY low in the access phase");
     rdata              = apb_rsp.prdata;
@@ -122,6 +127,12 @@ module tb_apb_regs;
     seen_commit        = commit_valid;
     seen_commit_client = commit_client;
     @(negedge clk);
+  endtask
+
+  task automatic access(input logic write, input logic [31:0] addr, input logic [31:0] wdata,
+                        input logic [2:0] prot, output logic [31:0] rdata, output logic slverr);
+    @(negedge clk);
+    transfer(write, addr, wdata, prot, rdata, slverr);
     apb_req = '0;
   endtask
 
@@ -143,6 +154,15 @@ module tb_apb_regs;
     if (!expect_error && rdata != expected)
       fail($sformatf("read %h: %h, expected %h", addr, rdata, expected));
   endtask
+
+  // Strobes and the response only in an access phase
+  always @(posedge clk) begin
+    if (rst_n && !(apb_req.psel && apb_req.penable)) begin
+      if (push_valid != '0 || compl_pop != '0 || irq_clear != '0 || commit_valid)
+        fail("strobe outside an access phase");
+      if (apb_rsp.pslverr || apb_rsp.prdata != '0) fail("response outside an access phase");
+    end
+  end
 
   function automatic logic [31:0] page(int c);
     return 32'(ClientPageBase) * 32'(c + 1);
@@ -439,6 +459,197 @@ module tb_apb_regs;
     soft_reset_busy = '0;
     read_reg(page(1) + 32'(RegRefused), 2);
 
+    // Back-to-back transfers, each setup phase right after an access phase
+    @(negedge clk);
+    transfer(1'b1, 32'(RegQuantum), 32'h0000_0345, Privileged, rdata, slverr);
+    transfer(1'b0, 32'(RegQuantum), '0, User, rdata, slverr);
+    if (slverr || rdata != 32'h345) fail("QUANTUM read right after its write");
+    transfer(1'b1, page(0) + 32'(RegDescLo), 32'h0000_1c40, User, rdata, slverr);
+    transfer(1'b1, page(0) + 32'(RegDescHi), 32'h0000_0012, User, rdata, slverr);
+    if (slverr || seen_push != 2'b01 || seen_entry.addr != 64'h12_0000_1c40)
+      fail("push right after DESC_LO");
+    push_ok = 2'b10;
+    transfer(1'b1, page(0) + 32'(RegDescHi), 32'h0000_0013, User, rdata, slverr);
+    if (!slverr) fail("refused push right after a push");
+    push_ok = 2'b11;
+    transfer(1'b0, page(0) + 32'(RegRefused), '0, User, rdata, slverr);
+    if (slverr || rdata != 1) fail("REFUSED read right after a refused push");
+    transfer(1'b1, page(0) + 32'(RegComplPop), '0, User, rdata, slverr);
+    if (slverr || seen_pop != 2'b01 || seen_clear != '0) fail("pop right after a read");
+    transfer(1'b1, page(0) + 32'(RegIrqStatus), 1, User, rdata, slverr);
+    if (slverr || seen_clear != 2'b01 || seen_pop != '0) fail("clear right after a pop");
+    transfer(1'b1, page(1) + 32'(RegIrqEnable), 0, User, rdata, slverr);
+    transfer(1'b0, page(1) + 32'(RegIrqEnable), '0, User, rdata, slverr);
+    if (slverr || rdata != 0 || irq_enable != 2'b01) fail("IRQ_ENABLE read right after its write");
+    transfer(1'b1, page(1) + 32'(RegIrqEnable), 1, User, rdata, slverr);
+
+    // Soft reset, then a push at once. The pulse falls on the push's setup
+    // phase and frame control reports busy from its access phase.
+    transfer(1'b1, page(1) + 32'(RegCtrl), 32'h3, User, rdata, slverr);
+    fork
+      transfer(1'b1, page(1) + 32'(RegDescHi), 32'h0000_0099, User, rdata, slverr);
+      begin
+        #4;
+        if (soft_reset != 2'b10) fail("soft reset pulse in the next setup phase");
+        @(access_begins);
+        soft_reset_busy = 2'b10;
+      end
+    join
+    if (!slverr || seen_push != '0) fail("push right after a soft reset");
+    transfer(1'b0, page(1) + 32'(RegStatus), '0, User, rdata, slverr);
+    if (slverr || rdata != 32'h2) fail("STATUS right after a soft reset");
+    transfer(1'b0, page(1) + 32'(RegRefused), '0, User, rdata, slverr);
+    if (slverr || rdata != 3) fail("REFUSED right after a push beside a soft reset");
+    apb_req = '0;
+    soft_reset_busy = '0;
+
+    // Commit, then a read of the committed partition at once. The guard
+    // takes the new partition on the edge that ends the commit.
+    @(negedge clk);
+    fork
+      transfer(1'b1, 32'(RegCommit), 1, Privileged, rdata, slverr);
+      begin
+        @(access_begins);
+        @(posedge clk);
+        #1;
+        active[1].first = 9'd77;
+      end
+    join
+    if (slverr || !seen_commit || seen_commit_client != 1) fail("commit before the ACTIVE read");
+    transfer(1'b0, 32'(RegActiveBase) + 32'h20, '0, User, rdata, slverr);
+    if (slverr || rdata != 77) fail("ACTIVE read right after a commit");
+    apb_req = '0;
+    $display("back-to-back transfers checked");
+
+    // Status inputs change on the falling edge that begins the access
+    // phase, and a read returns their value there
+    fork
+      read_reg(page(1) + 32'(RegFrames), 32'h5a5a_0f0f);
+      begin
+        @(access_begins);
+        frames[1] = 32'h5a5a_0f0f;
+      end
+    join
+    fork
+      read_reg(page(0) + 32'(RegEngineCycles), 32'h0f0f_5a5a);
+      begin
+        @(access_begins);
+        engine_cycles[0] = 32'h0f0f_5a5a;
+      end
+    join
+    desc_level[1] = 3'd0;
+    compl_level[1] = 3'd0;
+    fork
+      read_reg(page(1) + 32'(RegStatus), 32'h0000_1211);
+      begin
+        @(access_begins);
+        irq_status = 2'b10;
+        frame_busy = 2'b10;
+        desc_level[1] = 3'd1;
+        compl_level[1] = 3'd2;
+      end
+    join
+    fork
+      read_reg(page(1) + 32'(RegIrqStatus), 0);
+      begin
+        @(access_begins);
+        irq_status = '0;
+      end
+    join
+    frame_busy = '0;
+    fork
+      read_reg(page(0) + 32'(RegCtrl), 3);
+      begin
+        @(access_begins);
+        soft_reset_busy = 2'b01;
+      end
+    join
+    soft_reset_busy = '0;
+    fork
+      read_reg(32'(RegFault), 3);
+      begin
+        @(setup_begins);
+        part_fault = 2'b01;
+        @(access_begins);
+        part_fault = '0;
+      end
+    join
+    write_reg(32'(RegFault), 3);
+    read_reg(32'(RegFault), 0);
+
+    // A completion posted on the edge that ends the setup phase, a change of
+    // the head and a queue that empties
+    compl_head[1] = compl_head[0];
+    compl_head[1].tag = 32'h0bad_cafe;
+    fork
+      read_reg(page(1) + 32'(RegComplBase), 32'h0bad_cafe);
+      begin
+        @(access_begins);
+        compl_valid = 2'b11;
+      end
+    join
+    fork
+      read_reg(page(1) + 32'(RegComplBase) + 20, 32'h0000_0777);
+      begin
+        @(access_begins);
+        compl_head[1].charge = 32'h0000_0777;
+      end
+    join
+    fork
+      read_reg(page(1) + 32'(RegComplBase) + 4, 0);
+      begin
+        @(access_begins);
+        compl_valid = 2'b01;
+      end
+    join
+    $display("status reads checked");
+
+    // Refusals decided in the access phase
+    fork
+      write_reg(page(0) + 32'(RegDescHi), 32'h21, 1'b1, User);
+      begin
+        @(access_begins);
+        push_ok = 2'b10;
+      end
+    join
+    push_ok = 2'b10;
+    fork
+      write_reg(page(0) + 32'(RegDescHi), 32'h22, 1'b0, User);
+      begin
+        @(access_begins);
+        push_ok = 2'b11;
+      end
+    join
+    if (seen_push != 2'b01 || seen_entry.addr != 64'h22_0000_1c40) fail("push accepted late");
+    fork
+      write_reg(page(0) + 32'(RegDescHi), 32'h23, 1'b1, User);
+      begin
+        @(access_begins);
+        soft_reset_busy = 2'b01;
+      end
+    join
+    if (seen_push != '0) fail("push beside a soft reset that began late");
+    soft_reset_busy = '0;
+    read_reg(page(0) + 32'(RegRefused), 3);
+    fork
+      write_reg(32'(RegCommit), 0, 1'b1);
+      begin
+        @(access_begins);
+        commit_ready = 2'b10;
+      end
+    join
+    if (seen_commit) fail("commit refused late");
+    commit_ready = 2'b10;
+    fork
+      write_reg(32'(RegCommit), 0, 1'b0);
+      begin
+        @(access_begins);
+        commit_ready = 2'b11;
+      end
+    join
+    if (!seen_commit || seen_commit_client != 0) fail("commit accepted late");
+    $display("refusals checked");
+
     // Reset in the middle restores the reset values
     @(negedge clk);
     rst_n = 1'b0;
@@ -447,6 +658,42 @@ module tb_apb_regs;
     read_reg(32'(RegQuantum), 128);
     read_reg(page(0) + 32'(RegMnk), 32'h332);
     read_reg(page(1) + 32'(RegRefused), 0);
+
+    // A read set up in the last cycle of reset is answered in the first
+    // cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    apb_req.paddr = 32'(RegSizes);
+    apb_req.psel  = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_req.penable = 1'b1;
+    #4;
+    if (!apb_rsp.pready || apb_rsp.pslverr || apb_rsp.prdata != 32'h0000_0802)
+      fail("read set up in reset");
+    @(negedge clk);
+    apb_req = '0;
+
+    // A write whose access phase waits on reset completes in the first cycle
+    // after it
+    rst_n = 1'b0;
+    apb_req.paddr  = 32'(RegQuantum);
+    apb_req.pwrite = 1'b1;
+    apb_req.pwdata = 32'h0000_0077;
+    apb_req.pprot  = Privileged;
+    apb_req.psel   = 1'b1;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #4;
+    if (apb_rsp.pready) fail("PREADY high in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #4;
+    if (!apb_rsp.pready || apb_rsp.pslverr) fail("write held over reset");
+    @(negedge clk);
+    apb_req = '0;
+    read_reg(32'(RegQuantum), 32'h77);
 
     finish_test();
   end
