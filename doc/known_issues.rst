@@ -41,16 +41,22 @@ hold slack in ns at the slow and fast corners. The frame control and the
 track manager hold the RTL changes of this release, and neither was laid
 out after them.
 
-* ``ovf_apb_regs``, first layout: global route finished with slow setup
-  -2.206 (total -67.7), slow hold +0.741, fast setup +0.328 and fast hold
-  +0.198, 16,852 instances of which 2,946 are hold buffers. The failing
-  paths run from PADDR to PRDATA through the read multiplexer, which is
-  combinational from port to port. ``syn/unit.sdc`` gives such a path 20%
-  of the period, as for two units of the block, although these ports face
-  the chip's APB, for which ``syn/ovf.sdc`` leaves a third of the period
-  on each side. ``make synth`` times the same path at +1.289 under
-  ``syn/ovf.sdc``. A constraint file for the units with block ports is not
-  written.
+* ``ovf_apb_regs`` has not been laid out since it began to decode each
+  APB request in its setup phase. Its first layout, of the earlier RTL,
+  finished global route with slow setup -2.206 (total -67.7), slow hold
+  +0.741, fast setup +0.328 and fast hold +0.198, 16,852 instances of which
+  2,946 are hold buffers. The failing paths ran from PADDR to PRDATA
+  through the read multiplexer. PADDR now ends in flops. The status inputs
+  still reach PRDATA and PSLVERR through a multiplexer selected by flops,
+  and PSEL and PENABLE reach them and the strobes through a gate, so those
+  paths have 20% of the period under ``syn/unit.sdc``, although PSEL and
+  PENABLE face the chip's APB, for which ``syn/ovf.sdc`` leaves a third of
+  the period on each side. A constraint file for the units with block
+  ports is not written. Before placement the unit's worst slow setup slack
+  is +1.29 (TNS 0), from the completion valid to PRDATA, short of the
+  1.5 ns that placement and wiring are expected to take. The completion
+  head and ``soft_reset_busy_i`` paths have +1.38 to +1.40, and every other
+  path has at least +1.5.
 * ``ovf_axi_mgr``, first layout: global route finished with slow setup
   -1.453 (total -156.3), slow hold +0.709, fast setup +0.715 and fast hold
   +0.197, 9,348 instances. The failing paths run from a frame control's read

@@ -82,17 +82,23 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               levels and counters from flops and a few gates of the queues,
 #               frame controllers, scheduler and guard, active partitions
 #               from the guard's flops, commit_ready_i from one gate in the
-#               guard. Settings leave from register flops. The push, pop,
-#               clear and commit strobes and the push entry are decoded from
-#               the APB access without a flop, and PRDATA and PSLVERR are the
-#               read multiplexer and checks over the flops and status inputs.
-#               PREADY is rst_ni through a buffer.
+#               guard. The request is decoded in its setup phase into
+#               flops, which also take the registers that only APB writes
+#               change. Settings and the push entry leave from flops. The
+#               push, pop, clear and commit strobes are PSEL and PENABLE over
+#               decode flops, with soft_reset_busy_i in the push and
+#               commit_ready_i in the commit. PRDATA is the registered read
+#               data and a multiplexer of the status inputs selected by
+#               flops, PSLVERR the registered checks and the refusals by
+#               push_ok_i, soft_reset_busy_i and commit_ready_i, both gated
+#               by PSEL and PENABLE. PREADY is rst_ni through a buffer.
 #   client_queue
-#               Push strobe and entry from the APB decode of ovf_apb_regs,
-#               pop and interrupt clear likewise. Enables from register
-#               flops, the descriptor pop from a few gates of the frame
-#               controller over this unit's desc_valid_o, completions and
-#               soft_reset_busy_i from frame controller flops. The queue
+#               Push, pop and interrupt clear strobes from a few gates over
+#               PSEL, PENABLE and decode flops of ovf_apb_regs, the push
+#               entry from its flops. Enables from register flops, the
+#               descriptor pop from a few gates of the frame controller over
+#               this unit's desc_valid_o, completions and soft_reset_busy_i
+#               from frame controller flops. The queue
 #               heads are multiplexers behind the FIFO flops, levels, counts
 #               and the interrupt status leave from flops, push_ok_o from
 #               gates over those flops.
@@ -129,7 +135,7 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 # A few ports still pass through a unit without a flop: the scheduler's
 # eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
 # the guard (one gate), and the engine and gate request to ready paths of the
-# track manager. In the host units, the APB request and the status inputs
+# track manager. In the host units, PSEL, PENABLE and the status inputs
 # reach PRDATA, PSLVERR and the strobes of ovf_apb_regs, enable_i and
 # soft_reset_busy_i reach push_ok_o and irq_enable_i reaches irq_o of the
 # client queue, and the request inputs and the AR, AW and W readies reach the

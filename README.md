@@ -198,13 +198,15 @@ tracker be laid out whole or unit by unit is a listed miss. Of its units,
 from its lanes, the gate unit apart from its matching unit and the top
 level's own logic are in none. `ovf_frame_ctl` has not been run, and the
 matching unit and the track manager were last laid out before the changes
-of their RTL that the known issues name.
+of their RTL that the known issues name. The same holds for the register
+pages (`ovf_apb_regs`), which now decode each APB request in its setup
+phase.
 
 In this release the host units and the detection store were laid out for
 the first time, and the lane and the partition guard a sixth time, all from
-the RTL of commit d03352b, whose lane, guard, host units and detection store
-differ from this release in comments and assertions only, on a machine
-shared with synthesis and the test suites. The client queue finished, and
+the RTL of commit d03352b, on a machine shared with synthesis and the test
+suites. Apart from the register pages, those units differ from this release
+in comments and assertions only. The client queue finished, and
 every other run was stopped when this release was cut. The table gives the stage each
 unit reached in its best run and its corner timing, worst slack and total
 negative slack in ns, from the routed database for `ovf_sched` and with
