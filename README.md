@@ -198,7 +198,9 @@ tracker be laid out whole or unit by unit is a listed miss. Of its units,
 from its lanes, the gate unit apart from its matching unit and the top
 level's own logic are in none. `ovf_frame_ctl` has not been run, and the
 matching unit and the track manager were last laid out before the changes
-of their RTL that the known issues name.
+of their RTL that the known issues name. The same holds for the register
+pages (`ovf_apb_regs`), which now decode each APB request in its setup
+phase.
 
 In this release the host units and the detection store were laid out for
 the first time, and the lane and the partition guard a sixth time, all from
