@@ -53,12 +53,19 @@ out after them.
   written.
 * ``ovf_axi_mgr``, first layout: global route finished with slow setup
   -1.453 (total -156.3), slow hold +0.709, fast setup +0.715 and fast hold
-  +0.197, 9,348 instances. The failing paths run from a frame control's read
+  +0.197, 9,348 instances. The failing paths ran from a frame control's read
   request (``rd_req_i``) through the 4 KB split and the arbiter to the copy
   of the check slot that the partition guard loads (``rd_chk_next_addr_o``),
-  combinational in the manager, so they have 20% of the period here. The
-  whole path is timed by ``make synth`` and meets it there. Detailed route
-  was at 20% of its first iteration when it was stopped.
+  which was combinational in the manager, so they had 20% of the period
+  here. Detailed route was at 20% of its first iteration when it was
+  stopped. The manager now registers the arbiter's pick and the split
+  address, and the next check slot contents leave from those flops. Only a
+  few gates remain between the request valids or the AR and AW readies and
+  the outputs. Timed after floorplan with ``syn/unit.sdc``, before
+  placement, the worst slow setup slack is +1.685, from the request valids
+  to ``rd_chk_next_valid_o`` and ``wr_chk_next_valid_o``. The pick
+  registers add about 12% to the unit's area after synthesis. The unit has
+  not been laid out again.
 * ``ovf_client_queue`` passes, but only with 4,601 hold buffers in 14,272
   cells, because nearly every storage flop loads straight from a unit input.
   Hold repair needed more buffers than the resizer's default cap of 20% more

@@ -1,4 +1,4 @@
-// Client arbitration, partition check slot and address register of one AXI direction.
+// Client arbitration, pick register, check slot and address register of one AXI direction.
 module ovf_axi_issue
   import ovf_pkg::*, ovf_bus_pkg::*;
 #(
@@ -15,7 +15,9 @@ module ovf_axi_issue
   input  logic [  AddrWidth-1:0] req_addr_i       [Clients],
   input  logic [ OffsetBits-1:0] req_end_i        [Clients],  // beat of the last byte in its page
   input  logic [            4:0] req_beats_i      [Clients],
+  input  logic [    Clients-1:0] req_last_i,                  // the part ends its request
   output logic [    Clients-1:0] req_take_o,
+  output logic [    Clients-1:0] req_ready_o,                 // taken parts that end their request
   input  logic                   room_i,                      // the queues can take the slot
   output logic                   chk_valid_o,
   output logic [ClientWidth-1:0] chk_client_o,
@@ -46,33 +48,43 @@ module ovf_axi_issue
 
   typedef logic [IndexWidth-1:0] index_t;
 
-  // ARBITRATION INTO THE CHECK SLOT
+  // ARBITRATION INTO THE PICK
   logic   [   Clients-1:0] eligible;
+  logic                    pick_valid_q;
+  index_t                  pick_client_q;
+  logic   [ AddrWidth-1:0] pick_addr_q;
+  logic   [ AddrWidth-1:0] pick_last_q;
+  logic   [           4:0] pick_beats_q;
+  logic                    pick_req_last_q;
+  logic   [   Clients-1:0] pick_here;
+  logic                    pick_free;
   logic                    slot_valid_q;
   index_t                  slot_client_q;
   logic   [ AddrWidth-1:0] slot_addr_q;
   logic   [ AddrWidth-1:0] slot_last_q;
   logic   [           4:0] slot_beats_q;
+  logic                    slot_room;
   logic                    slot_advance;
   logic                    slot_issue;
   logic                    slot_refuse;
   logic                    slot_free;
   logic                    arb_valid;
   index_t                  arb_index;
-  logic   [   Clients-1:0] arb_grant;
+  logic   [   Clients-1:0] unused_arb_grant;
   logic                    take;
   logic   [ AddrWidth-1:0] next_last;
   logic   [CountWidth-1:0] count_q                                           [Clients];
   logic   [   Clients-1:0] blocked_q;  // a refused burst is not yet answered
   logic                    ax_valid_q;
 
-  // A client in the slot waits, so a refused burst is queued before any
-  // later burst of that client reaches the bus.
+  // A client in the pick or the slot waits, so a refused burst is queued
+  // before any later burst of that client reaches the bus.
   always_comb begin
     for (int unsigned c = 0; c < Clients; c++) begin
       eligible[c] = req_valid_i[c]
                  && (count_q[c] < CountWidth'(AxiMaxOutstanding))
                  && !blocked_q[c]
+                 && !(pick_valid_q && pick_client_q == index_t'(c))
                  && !(slot_valid_q && slot_client_q == index_t'(c));
     end
   end
@@ -84,27 +96,67 @@ module ovf_axi_issue
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .req_i   (eligible),
-    .accept_i(take),
+    .accept_i(pick_free && arb_valid),
     .valid_o (arb_valid),
     .index_o (arb_index),
-    .grant_o (arb_grant)
+    .grant_o (unused_arb_grant)
   );
-
-  // The slot moves on whenever the address register and the queues have
-  // room, also for a refused burst, so the guard result stays off the path
-  // to the request ready.
-  assign slot_advance = slot_valid_q && (!ax_valid_q || ax_ready_i) && room_i;
-  assign slot_issue = slot_advance && chk_ok_i;
-  assign slot_refuse = slot_advance && !chk_ok_i;
-  assign slot_free = !slot_valid_q || slot_advance;
-  assign take = arb_valid && slot_free;
-
-  assign req_take_o = take ? arb_grant : '0;
 
   // A burst never leaves the page of its first byte
   assign next_last = {
     req_addr_i[arb_index][AddrWidth-1:PageBits], req_end_i[arb_index], {BeatBits{1'b1}}
   };
+
+  // The arbiter's choice and the split address are registered, and the
+  // request is taken from the pick a cycle later at the earliest. A request
+  // that is not taken is held by its client, so the pick stays current
+  // while the client requests. A pick whose request was withdrawn is
+  // dropped and replaced.
+  always_comb begin
+    for (int unsigned c = 0; c < Clients; c++) begin
+      pick_here[c]  = pick_valid_q && pick_client_q == index_t'(c);
+      req_take_o[c] = pick_here[c] && req_valid_i[c] && !slot_valid_q;
+    end
+  end
+
+  assign take        = |req_take_o;
+  assign pick_free   = !slot_valid_q || !(|(pick_here & req_valid_i));
+  assign req_ready_o = pick_req_last_q ? req_take_o : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q    <= 1'b0;
+      pick_client_q   <= '0;
+      pick_addr_q     <= '0;
+      pick_last_q     <= '0;
+      pick_beats_q    <= '0;
+      pick_req_last_q <= 1'b0;
+    end else if (pick_free) begin
+      pick_valid_q <= arb_valid;
+      if (arb_valid) begin
+        pick_client_q   <= arb_index;
+        pick_addr_q     <= req_addr_i[arb_index];
+        pick_last_q     <= next_last;
+        pick_beats_q    <= req_beats_i[arb_index];
+        pick_req_last_q <= req_last_i[arb_index];
+      end
+    end
+  end
+
+  // CHECK SLOT
+  // The slot moves on whenever the address register and the queues have
+  // room, also for a refused burst, so the guard result stays off the path
+  // to the request ready. It takes the next burst only once it is empty,
+  // which keeps the AR or AW ready off the request readies and the next
+  // slot valid. Bursts then leave the slot at most every second cycle.
+  assign slot_room = (!ax_valid_q || ax_ready_i) && room_i;
+  assign slot_advance = slot_valid_q && slot_room;
+  assign slot_issue = slot_advance && chk_ok_i;
+  assign slot_refuse = slot_advance && !chk_ok_i;
+
+  // Formed from slot_room and not from slot_advance, which synthesis would
+  // otherwise take from the buffer behind the slot_done_o port
+  assign slot_free = !slot_valid_q || slot_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,14 +165,14 @@ module ovf_axi_issue
       slot_addr_q   <= '0;
       slot_last_q   <= '0;
       slot_beats_q  <= '0;
-    end else if (slot_free) begin
-      slot_valid_q <= take;
-      if (take) begin
-        slot_client_q <= arb_index;
-        slot_addr_q   <= req_addr_i[arb_index];
-        slot_last_q   <= next_last;
-        slot_beats_q  <= req_beats_i[arb_index];
-      end
+    end else if (!slot_valid_q) begin
+      slot_valid_q  <= take;
+      slot_client_q <= pick_client_q;
+      slot_addr_q   <= pick_addr_q;
+      slot_last_q   <= pick_last_q;
+      slot_beats_q  <= pick_beats_q;
+    end else if (slot_advance) begin
+      slot_valid_q <= 1'b0;
     end
   end
 
@@ -134,12 +186,14 @@ module ovf_axi_issue
   assign slot_beats_o      = slot_beats_q;
 
   // The guard keeps its own copy of the slot, loaded from these, so that
-  // its answer leaves from flops and not from our slot outputs.
+  // its answer leaves from flops and not from our slot outputs. The next
+  // contents are the pick's flops. The load sees the AR or AW ready and the
+  // valid sees the request valids, each through a few gates.
   assign chk_load_o        = slot_free;
   assign chk_next_valid_o  = take;
-  assign chk_next_client_o = ClientWidth'(arb_index);
-  assign chk_next_addr_o   = req_addr_i[arb_index];
-  assign chk_next_last_o   = next_last;
+  assign chk_next_client_o = ClientWidth'(pick_client_q);
+  assign chk_next_addr_o   = pick_addr_q;
+  assign chk_next_last_o   = pick_last_q;
 
   // ADDRESS REGISTER
   index_t                 ax_client_q;

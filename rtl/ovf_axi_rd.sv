@@ -112,7 +112,9 @@ module ovf_axi_rd
     .req_addr_i       (part_addr),
     .req_end_i        (part_end),
     .req_beats_i      (part_beats),
+    .req_last_i       (part_req_last),
     .req_take_o       (req_take),
+    .req_ready_o      (rd_req_ready_o),
     .room_i           (1'b1),
     .chk_valid_o      (chk_valid_o),
     .chk_client_o     (chk_client_o),
@@ -137,15 +139,13 @@ module ovf_axi_rd
     .outstanding_o    (rd_outstanding_o)
   );
 
-  assign rd_req_ready_o = req_take & part_req_last;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       second_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Clients; c++) begin
         if (req_take[c]) begin
-          second_q[c] <= !part_req_last[c];
+          second_q[c] <= !rd_req_ready_o[c];
         end
       end
     end

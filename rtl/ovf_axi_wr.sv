@@ -73,6 +73,7 @@ module ovf_axi_wr
   end
 
   // ISSUE
+  logic   [Clients-1:0] unused_req_take;
   logic                 slot_done;
   index_t               slot_client;
   logic   [        4:0] slot_beats;
@@ -90,7 +91,9 @@ module ovf_axi_wr
     .req_addr_i       (req_addr),
     .req_end_i        (req_end),
     .req_beats_i      (req_beats),
-    .req_take_o       (wr_req_ready_o),
+    .req_last_i       ('1),
+    .req_take_o       (unused_req_take),
+    .req_ready_o      (wr_req_ready_o),
     .room_i           (!order_full),
     .chk_valid_o      (chk_valid_o),
     .chk_client_o     (chk_client_o),

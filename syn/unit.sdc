@@ -57,10 +57,11 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               bus_data_o is a register file read behind that copy, and
 #               write-back data leaves from the FMA result flops.
 #   part_guard  Staged partitions and commits from register file flops, the
-#               next contents of the AXI check slots from the arbiter and
-#               address logic of the AXI manager, loaded into the guard's
-#               own copies of the slots. Partitions leave from flops, the
-#               check results from a compare behind the slot copies.
+#               next contents of the AXI check slots from the pick flops of
+#               the AXI manager, loaded into the guard's own copies of the
+#               slots on a load and a valid from a few gates there.
+#               Partitions leave from flops, the check results from a
+#               compare behind the slot copies.
 #   sched       Quantum and weights from register flops, step requests from
 #               the frame controllers (flops and a few gates), engine ready
 #               and done from engine logic, the response from engine flops.
@@ -103,20 +104,23 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               guard's compare behind its slot copies. AR, AW and W leave
 #               from the address and data registers, read beats and write
 #               responses from the response registers, the outstanding flags
-#               from compares of counters. The request readies and the next
-#               contents of the check slots are arbiter and address logic
-#               over the request inputs, the slot flops and the AR or AW
-#               ready. RREADY and BREADY are rst_ni through a buffer, and
-#               rst_ni gates the R and B valids.
+#               from compares of counters. The arbiter and the 4 KB split
+#               load a pick register, and the next contents of the check
+#               slots leave from it. The request readies and the next slot
+#               valids are a few gates over the request valids and the pick
+#               and slot flops, the slot loads a few gates over the AR or AW
+#               ready and the slot flops. RREADY and BREADY are rst_ni
+#               through a buffer, and rst_ni gates the R and B valids.
 #   frame_ctl   The descriptor queue head from the client queue's flops, read
 #               beats from the AXI manager's response registers, registered
-#               again here. The read request ready from the AXI manager's
-#               arbiter logic, step handshakes from the scheduler, slot,
-#               birth and output state from the gate unit and the track
-#               manager, load results from the detection store. Requests,
-#               steps, list beats, contexts, completions and clears leave
-#               from flops or compares of flops, the load start from a few
-#               gates over flops.
+#               again here. The read request ready from a few gates of the
+#               AXI manager over its pick flops and this unit's request
+#               valid, step handshakes from the scheduler, slot, birth and
+#               output state from the gate unit and the track manager, load
+#               results from the detection store. Requests, steps, list
+#               beats, contexts, completions and clears leave from flops or
+#               compares of flops, the load start from a few gates over
+#               flops.
 #   det_store   List beats, limits, clears and the buffer indices from flops
 #               of the frame controller, the load start from a few gates over
 #               its flops. Read enables and addresses from ovf_gate logic,
@@ -132,13 +136,14 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 # track manager. In the host units, the APB request and the status inputs
 # reach PRDATA, PSLVERR and the strobes of ovf_apb_regs, enable_i and
 # soft_reset_busy_i reach push_ok_o and irq_enable_i reaches irq_o of the
-# client queue, and the request inputs and the AR, AW and W readies reach the
-# request readies, the check slot outputs and wr_beat_ready_o of the AXI
-# manager. In frame control desc_valid_i and global_enable_i reach desc_pop_o
-# and has_work_o, and in the detection store load_beat_valid_i reaches
-# load_done_o (one gate) and run_buffer_i the counts and fences. Such a path
-# has 20% of the period here. The whole path, from the driving flop through
-# both units, is timed by make synth on the full build.
+# client queue, and in the AXI manager the request valids reach the request
+# readies and the next check slot valids, the AR and AW readies the check slot
+# loads and the W ready wr_beat_ready_o, each through a few gates. In frame
+# control desc_valid_i and global_enable_i reach desc_pop_o and has_work_o,
+# and in the detection store load_beat_valid_i reaches load_done_o (one gate)
+# and run_buffer_i the counts and fences. Such a path has 20% of the period
+# here. The whole path, from the driving flop through both units, is timed by
+# make synth on the full build.
 
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs

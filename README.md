@@ -203,7 +203,9 @@ of their RTL that the known issues name.
 In this release the host units and the detection store were laid out for
 the first time, and the lane and the partition guard a sixth time, all from
 the RTL of commit d03352b, whose lane, guard, host units and detection store
-differ from this release in comments and assertions only, on a machine
+differ from this release in comments and assertions only, apart from the
+pick registers that the AXI manager has since gained (see the known
+issues), on a machine
 shared with synthesis and the test suites. The client queue finished, and
 every other run was stopped when this release was cut. The table gives the stage each
 unit reached in its best run and its corner timing, worst slack and total
