@@ -30,10 +30,10 @@ Layout
 
 ``make pnr`` passes on ``ovf_sched`` and ``ovf_client_queue`` only. The requirement that the block
 be laid out whole or unit by unit, with separate minimum and maximum port
-delays, is a listed miss: the measurement unit, the matrix engine apart from
-its lanes, the gate unit apart from its matching unit and the top level's
-own logic are in no layout run, ``ovf_frame_ctl`` is in ``make pnr`` but
-has not been run, and no other unit reached the end of the flow before the
+delays, is a listed miss: the measurement unit, the gate unit apart from
+its matching unit and the top level's own logic are in no layout run,
+``ovf_frame_ctl`` is in ``make pnr`` but has not been run, the matrix
+engine was run only to placement, and no other unit reached the end of the flow before the
 release was cut. Each is listed with the best figure of its runs. Unless a
 stage is named, the slacks are the corner timing of the last finished stage
 with parasitics estimated from global route or placement, worst setup and
@@ -68,6 +68,18 @@ out after them.
   (GRT-0183, heap underflow in the 3D maze route) and no overflow. The
   second run, without that repair, was stopped in global route. Clock tree
   synthesis had inserted 3,516 hold buffers.
+* ``ovf_mx_engine``, with its lanes as hard blocks, was run once to
+  detailed placement from the abstract of a placed lane, not of a finished
+  one. Setup fails at -3.885 at the slow corner after placement (-1.542
+  before it) on paths from ``gate_done_i`` through the sequencer to
+  ``fin_valid_o``, ``batch_ack_o``, ``step_done_o``, ``meas_valid_o``,
+  ``trk_valid_o`` and the lanes' ``issue_i``. They are combinational from
+  the port, so ``syn/unit.sdc`` leaves them 60% of the period or less, as
+  for any unit input, and 20% to an output. Every path from a flop or a
+  lane meets by +0.140 or more. The lanes of this layout are all one block
+  (Index 7, 48 registers), so it checks floorplan, power and timing but is
+  not the engine's function, which needs one block for each distinct lane.
+  The lane's new pin edge and power grid were run only to placement too.
 * ``ovf_lane`` and ``ovf_part_guard`` were laid out a sixth time from the
   same RTL and constraints as the fifth runs below. They reached detailed
   route again with slow setup +0.179 and +0.061 and fast hold +0.203 and

@@ -62,6 +62,18 @@ export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_cap.tcl
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 
+# The lane is the matrix engine's hard block, one layout for all eight lanes.
+# It is built at Index 7 so that it holds the relative address adders of
+# lanes 1 to 7, which synthesis removes at Index 0, and at the default of 48
+# registers, more than any lane of the engine uses. Its pins stay on the top
+# edge, which syn/mx_engine_macros.tcl turns toward the engine's own logic,
+# and its grid stops at TopMetal1 so that the engine's grid can cross it.
+ifeq ($(OVF_TOP),ovf_lane)
+export VERILOG_TOP_PARAMS = Index 7
+export PLACE_PINS_ARGS    = -exclude left:* -exclude right:* -exclude bottom:*
+export PDN_TCL            = $(OVF_ROOT)/syn/block_pdn.tcl
+endif
+
 # The detection store is built with the read latency of the block, which
 # registers the macro read data before the store's outputs. Its macros are
 # placed by syn/det_store_macros.tcl in four rows facing two logic bands of
@@ -79,6 +91,32 @@ export PLACE_PINS_ARGS       = -exclude bottom:* -exclude top:*
 # stops on an internal router error (GRT-0183) in this unit. The repairs of
 # clock tree synthesis stand, and the corner timing after route is the check.
 export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
+# The matrix engine is laid out with its eight lanes as hard blocks from the
+# lane unit's abstract. The lane's RTL is left out of the file list, so slang
+# takes ovf_lane from the abstract's timing model, which has no parameters,
+# and drops the Index and Regs overrides of the engine. Every lane is then the
+# lane unit's layout (Index 7, Regs 48). The models have slow and fast
+# corners only, and synthesis, which needs just the pins, reads the slow one.
+ifeq ($(OVF_TOP),ovf_mx_engine)
+OVF_LANE_WORK ?= $(abspath $(WORK_HOME)/../lane)
+lane_results   = $(OVF_LANE_WORK)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/base
+export VERILOG_FILES         = $(filter-out %/ovf_lane.sv,$(call ovf_files,$(OVF_LIST)))
+export SYNTH_BLACKBOXES      = ovf_lane
+export SYNTH_SLANG_ARGS      = -Wno-undefined-param-override
+export ADDITIONAL_LEFS      += $(lane_results)/ovf_lane.lef
+export ADDITIONAL_GDS       += $(lane_results)/6_final.gds
+export ADDITIONAL_SLOW_LIBS += $(lane_results)/ovf_lane_slow.lib
+export ADDITIONAL_FAST_LIBS += $(lane_results)/ovf_lane_fast.lib
+export ADDITIONAL_TYP_LIBS  += $(lane_results)/ovf_lane_slow.lib
+export CORE_UTILIZATION      =
+export DIE_AREA              = 0 0 4370 2395
+export CORE_AREA             = 17.5 17.5 4352.5 2377.5
+export MACRO_PLACEMENT_TCL   = $(OVF_ROOT)/syn/mx_engine_macros.tcl
+export POST_MACRO_PLACE_TCL  = $(OVF_ROOT)/syn/macro_halo.tcl
+export PDN_TCL               = $(OVF_ROOT)/syn/mx_engine_pdn.tcl
+export PLACE_PINS_ARGS       = -exclude top:* -exclude bottom:*
 endif
 
 # Units built around SRAM macros. The utilization counts the macros, which

@@ -5,8 +5,8 @@ PNR_JOBS  ?= 4
 PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 1 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 PNR_ABS   := $(abspath $(PNR_WORK))
 
-PNR_TRACKER_UNITS ?= meas gate lane track_mgr frame_ctl det_store part_guard apb_regs \
-  client_queue axi_mgr sched
+PNR_TRACKER_UNITS ?= meas gate lane mx_engine track_mgr frame_ctl det_store part_guard \
+  apb_regs client_queue axi_mgr sched
 PNR_RDP_UNITS     ?= rdp_cfar rdp_fft rdp_seq rdp_axi rdp_window rdp_integ rdp_regs \
   rdp_queue rdp_records rdp_tile
 PNR_UNITS         ?= $(PNR_TRACKER_UNITS) $(PNR_RDP_UNITS)
@@ -24,7 +24,11 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f $(FLOW_HOME)/
   OVF_TOP=ovf_$(1) OVF_LIST=$(call pnr_list,$(1)) OVF_TRACKS=$(PNR_TRACKS_$(1)) \
   SDC_FILE=$(abspath syn/unit.sdc) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-units pnr-source $(addprefix pnr-,$(PNR_UNITS))
+# The lane unit has a rule of its own even when it is not listed, because the
+# matrix engine takes its lanes from the lane's layout
+PNR_RULES = $(addprefix pnr-,$(sort $(PNR_UNITS) lane))
+
+.PHONY: pnr pnr-units pnr-source pnr-lane-abstract $(PNR_RULES)
 
 # Every unit runs even when another fails, and the report names each miss
 pnr: pnr-source
@@ -39,10 +43,19 @@ pnr-source:
 	@mkdir -p $(PNR_ABS)/source
 	cp -r rtl $(PNR_ABS)/source/
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+$(PNR_RULES): pnr-%:
 	@test -d $(PNR_ABS)/source || { echo "run make pnr-source first"; exit 1; }
 	@rm -rf $(PNR_ABS)/$*
 	@mkdir -p $(PNR_ABS)/$*
 	cd $(PNR_ABS)/$* && $(call pnr_flow,$*) > $(PNR_ABS)/$*/flow.log 2>&1
 	cd $(PNR_ABS)/$* && $(call pnr_flow,$*) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) \
 	  RUN_LOG_NAME_STEM=6_corners >> $(PNR_ABS)/$*/flow.log 2>&1
+
+# LANE ABSTRACT
+# The matrix engine lays out its eight lanes as hard blocks. Their LEF and
+# the slow and fast timing models are written from the finished lane layout
+# into the lane's own results, where syn/config.mk finds them.
+pnr-mx_engine: pnr-lane-abstract
+
+pnr-lane-abstract: pnr-lane
+	cd $(PNR_ABS)/lane && $(call pnr_flow,lane) generate_abstract >> $(PNR_ABS)/lane/flow.log 2>&1

@@ -99,7 +99,7 @@ and the `softfloatpy` package.
 | `make synth` | synthesis of the full-size build and timing before placement, failing on negative setup slack or a failing endpoint (outside CI) |
 | `make synth-min` | the same for the smallest build (1 client, 64 tracks, 256 detections), whose netlist the gate-level checks read (outside CI) |
 | `make gl` | Icarus on the `synth-min` netlist with the PDK's cell and SRAM models: reset from unknown flops, and the scene `gl_min_short` against the float64 model (outside CI) |
-| `make pnr` | layout of single units at full size (`ovf_lane`, `ovf_part_guard`, `ovf_sched`, `ovf_track_mgr`, `ovf_gate_match`, `ovf_apb_regs`, `ovf_client_queue`, `ovf_axi_mgr`, `ovf_frame_ctl`, `ovf_det_store`) from `syn/config.mk` and `syn/unit.sdc`, then `syn/pnr_report.py` over their reports (outside CI). The measurement unit, the matrix engine apart from its lanes, the gate unit apart from its matching unit and the top level's own logic are not among them (see the known issues) |
+| `make pnr` | layout of single units at full size (`ovf_lane`, `ovf_part_guard`, `ovf_sched`, `ovf_track_mgr`, `ovf_gate_match`, `ovf_apb_regs`, `ovf_client_queue`, `ovf_axi_mgr`, `ovf_frame_ctl`, `ovf_det_store`) and of the matrix engine with its lanes as hard blocks, from `syn/config.mk` and `syn/unit.sdc`, then `syn/pnr_report.py` over their reports (outside CI). The measurement unit, the gate unit apart from its matching unit and the top level's own logic are not among them (see the known issues) |
 
 ## Release status
 
@@ -194,9 +194,9 @@ routed, no router DRC violation and positive setup and hold slack at the
 slow and fast corners (`syn/pnr_report.py` on the runs of `pnr-sched` and
 `pnr-client_queue`). The requirement that the
 tracker be laid out whole or unit by unit is a listed miss. Of its units,
-`make pnr` now holds ten, and the measurement unit, the matrix engine apart
-from its lanes, the gate unit apart from its matching unit and the top
-level's own logic are in none. `ovf_frame_ctl` has not been run, and the
+`make pnr` now holds ten and the matrix engine, and the measurement unit,
+the gate unit apart from its matching unit and the top level's own logic
+are in none. `ovf_frame_ctl` has not been run, and the
 matching unit and the track manager were last laid out before the changes
 of their RTL that the known issues name.
 
@@ -228,6 +228,66 @@ included. The lane and guard rows are their fifth runs, whose slacks after
 global route were the better ones. The `ovf_track_mgr` figures come from the
 log of its timing repair, which still timed the unit's ports with the 0.20
 ns port clock latency that these runs tried (see the known issues).
+
+#### Matrix engine
+
+`pnr-mx_engine` lays out the matrix engine with its eight lanes as hard
+blocks. It runs after `pnr-lane`, whose work folder then gets the lane's
+abstract from the flow's `generate_abstract`: a LEF and timing models at
+the slow and fast corners. The engine's synthesis, floorplan and timing
+read them from there.
+
+The eight lanes are one block, the layout of the lane unit. The engine
+builds lane l with Index l and Regs 42, 42, 42, 42, 42, 42, 18 and 44, and
+the lane unit is built at Index 7 with the default of 48 registers. The
+port list depends on neither parameter, so every lane fits the one
+abstract. We use this block because it bounds every lane:
+
+- Its register file is the largest, with the same six address bits as
+  every lane, so its area and its register read paths are at least those
+  of each lane.
+- Index 7 keeps the adders that lanes 1 to 7 put on the read and
+  destination addresses under relative addressing. At Index 0 synthesis
+  removes them, and `rel_i` then has no timing arc at all. Lane 0 of the
+  engine has no adder, so the block is pessimistic for it.
+
+The engine layout is therefore a check of floorplan, power and timing, not
+a layout of the engine's function: lanes 0 to 6 differ from the block in
+their index and register count, so their GDS is not the block's. A layout
+for tape-out needs one block for each distinct lane.
+
+The lane's RTL is left out of the engine's file list. With it, slang keeps
+the eight instances as `ovf_lane` with their parameters, and Yosys refuses
+them against the model's cell, which has none. Without it, slang takes
+`ovf_lane` from the model and drops the overrides
+(`-Wno-undefined-param-override`). `make lint` still checks the overrides
+against the RTL.
+
+The timing models come from OpenSTA's `write_timing_model`, which sets the
+unit's port delays and output loads aside. They hold the lane's own delays
+from each input to its flops and from `clk_i` to each output, with the
+input capacitance of the lane's nets. From the finished layout they include
+the lane's clock tree and routed parasitics.
+
+The engine is 4,370 by 2,395 um (`syn/mx_engine_macros.tcl`). Two rows of
+four lanes stand at the top and bottom of the core, the upper row mirrored,
+so that every lane's pins, all on its top edge, face a band of about 380
+um for the sequencer, the microcode ROM and the bus and write-back logic.
+The engine's 4,555 pins are on the left and right edges, beside side bands
+of 200 um. The lane's power grid stops at TopMetal1, whose stripes are the
+block's power pins, and the engine's TopMetal2 stripes cross the lanes and
+connect to them (`syn/block_pdn.tcl`, `syn/mx_engine_pdn.tcl`).
+
+The engine was run once to detailed placement, from an abstract of a lane
+taken after placement (`ABSTRACT_SOURCE=3_place`, ideal clock). It maps to
+37,879 cells beside the 8 lanes. The power grid check finds VDD and VSS
+connected. Before placement the worst setup slack at the slow corner is
+-1.542 ns (total -6.461, 13 failing endpoints), on paths from `gate_done_i`
+through the sequencer to `fin_valid_o`, `batch_ack_o`, `step_done_o` and
+the lanes' `issue_i`. After placement it is -3.885 ns on the same paths,
+with every path from a flop or a lane at +0.140 ns or better, the bus from
+one lane to another at +0.146 ns. The final engine layout, from the
+finished lane, has not been run.
 
 ### Gate level
 
