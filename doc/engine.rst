@@ -182,7 +182,7 @@ each other every two cycles while the next offer is at hand and up to every
 four cycles when its list word has to be read first. A step that finds no
 proposer ends in its second cycle.
 
-Because the matching reads the list store from the accept on, the top level
+Because the matching reads the list store from the accept on, the scheduler
 holds an ASSOC step back while the gate unit still writes the list of the
 last GATE step, as it does for every step while the finish phase drains.
 The wait lies between two steps and is charged to no client, so the cycles
@@ -230,8 +230,8 @@ request until its record begins, and frame control offers an UPDATE or a
 BIRTH only while a place is free.
 
 While the finish drains, an access of the engine or the gate unit to the rows
-that it still writes or copies is held. We start the next step only after the
-drain, except for a BIRTH, which starts beside it. A BIRTH writes a slot that
+that it still writes or copies is held. The scheduler starts the next step
+only after the drain, except for a BIRTH, which starts beside it. A BIRTH writes a slot that
 was free, so it never meets the drained rows, and it asks for its own finish
 at its end, long after the drain has had the 17 port cycles it needs. A step
 therefore never waits for the track port or for an earlier finish, and its

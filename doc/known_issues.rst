@@ -31,8 +31,8 @@ Layout
 ``make pnr`` passes on ``ovf_sched`` and ``ovf_client_queue`` only. The requirement that the block
 be laid out whole or unit by unit, with separate minimum and maximum port
 delays, is a listed miss: the measurement unit, the matrix engine apart from
-its lanes, the gate unit apart from its matching unit and the top level's
-own logic are in no layout run, ``ovf_frame_ctl`` is in ``make pnr`` but
+its lanes and the gate unit apart from its matching unit are in no layout
+run, ``ovf_frame_ctl`` is in ``make pnr`` but
 has not been run, and no other unit reached the end of the flow before the
 release was cut. Each is listed with the best figure of its runs. Unless a
 stage is named, the slacks are the corner timing of the last finished stage

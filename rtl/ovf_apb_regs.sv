@@ -26,7 +26,8 @@ module ovf_apb_regs
   output logic                               commit_valid_o,
   output logic            [ ClientWidth-1:0] commit_client_o,
   input  logic            [ Cfg.Clients-1:0] commit_ready_i,
-  input  logic            [ Cfg.Clients-1:0] part_fault_i,
+  input  logic            [ Cfg.Clients-1:0] guard_fault_i,
+  input  logic            [ Cfg.Clients-1:0] track_fault_i,
   output logic            [ Cfg.Clients-1:0] client_enable_o,
   output logic            [ Cfg.Clients-1:0] soft_reset_o,
   input  logic            [ Cfg.Clients-1:0] soft_reset_busy_i,
@@ -384,7 +385,7 @@ module ovf_apb_regs
     if (!rst_ni) begin
       fault_q <= '0;
     end else begin
-      fault_q <= part_fault_i
+      fault_q <= guard_fault_i | track_fault_i
                | (fault_q & ~((global_write && offset == RegFault) ? wdata[Clients-1:0] : '0));
     end
   end

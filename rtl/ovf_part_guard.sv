@@ -10,7 +10,12 @@ module ovf_part_guard
   input  logic                             rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   input  ovf_partition_t                   stage_i         [Cfg.Clients],
-  input  logic           [Cfg.Clients-1:0] client_busy_i,
+  input  logic           [Cfg.Clients-1:0] client_enable_i,
+  input  logic           [Cfg.Clients-1:0] frame_busy_i,
+  input  logic           [Cfg.Clients-1:0] desc_valid_i,
+  input  logic           [Cfg.Clients-1:0] rd_outstanding_i,
+  input  logic           [Cfg.Clients-1:0] wr_outstanding_i,
+  input  logic           [Cfg.Clients-1:0] soft_reset_busy_i,
   input  logic                             commit_valid_i,
   input  logic           [ClientWidth-1:0] commit_client_i,
   output logic           [Cfg.Clients-1:0] commit_ready_o,
@@ -30,6 +35,8 @@ module ovf_part_guard
   input  logic           [  AddrWidth-1:0] wr_chk_next_addr_i,
   input  logic           [  AddrWidth-1:0] wr_chk_next_last_i,
   output logic                             wr_chk_ok_o,
+  output logic           [Cfg.Clients-1:0] read_refused_o,
+  output logic           [Cfg.Clients-1:0] write_refused_o,
   output logic           [Cfg.Clients-1:0] fault_o
 );
 
@@ -102,6 +109,7 @@ module ovf_part_guard
   held_t              stage_seen_q[Clients];
   logic [Clients-1:0] stage_ok_q;
   logic [Clients-1:0] stage_ok;
+  logic [Clients-1:0] client_busy;
   index_t             commit_index;
   held_t              commit_stage;
   logic               commit_ok;
@@ -148,7 +156,11 @@ module ovf_part_guard
     end
   end
 
-  assign commit_ready_o = stage_ok_q & ~client_busy_i & {Clients{!commit_clear_q}};
+  // Any frame, queued descriptor or transfer keeps the partition locked
+  assign client_busy = client_enable_i | frame_busy_i | desc_valid_i
+                     | rd_outstanding_i | wr_outstanding_i | soft_reset_busy_i;
+
+  assign commit_ready_o = stage_ok_q & ~client_busy & {Clients{!commit_clear_q}};
   assign commit_index   = narrow(commit_client_i);
   assign commit_stage   = stage_seen_q[commit_index];
   assign commit_ok      = built(commit_client_i) && commit_ready_o[commit_index];
@@ -254,15 +266,20 @@ module ovf_part_guard
   assign commit_old_o   = widen(commit_old_q);
   assign commit_new_o   = widen(commit_new_q);
 
-  // FAULTS
+  // REFUSALS AND FAULTS
+  // Refusals are given by kind, so that frame control charges a refused read
+  // to the frame whose list it belongs to. They are decoded from the slot
+  // copies, which hold the same burst as the slots of the AXI unit.
+  for (genvar c = 0; c < Clients; c++) begin : g_refused
+    assign read_refused_o[c]  = rd_slot_q.valid && !rd_chk_ok_o && 32'(rd_slot_q.client) == c;
+    assign write_refused_o[c] = wr_slot_q.valid && !wr_chk_ok_o && 32'(wr_slot_q.client) == c;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < Clients; c++) begin
-        fault_q[c] <= (rd_slot_q.valid && !rd_chk_ok_o && 32'(rd_slot_q.client) == c)
-                   || (wr_slot_q.valid && !wr_chk_ok_o && 32'(wr_slot_q.client) == c);
-      end
+      fault_q <= read_refused_o | write_refused_o;
     end
   end
 
@@ -286,7 +303,7 @@ module ovf_part_guard
                    && wr_slot_q.addr <= wr_slot_q.last
                    && wr_slot_q.last <= active_o[narrow(wr_slot_q.client)].limit);
   a_commit_idle_client :
-  assert property (commit_valid_i && commit_ok |-> !client_busy_i[commit_index]);
+  assert property (commit_valid_i && commit_ok |-> !client_busy[commit_index]);
   a_commit_clear :
   assert property (commit_valid_i && commit_ok |=> commit_clear_o);
 

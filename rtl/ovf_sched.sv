@@ -21,6 +21,9 @@ module ovf_sched
   output logic                             eng_valid_o,
   output ovf_step_req_t                    eng_req_o,
   input  logic                             eng_ready_i,
+  output logic                             eng_accept_o,
+  input  logic                             fin_drain_i,
+  input  logic                             list_busy_i,
   input  logic                             eng_done_i,
   input  ovf_step_rsp_t                    eng_rsp_i,
   output logic          [CounterWidth-1:0] engine_cycles_o[Cfg.Clients]
@@ -105,6 +108,21 @@ module ovf_sched
   assign turn_over     = (state_q == SchedIssue)
                        && (!holder_credit || (!holder_ready && gap_q == GapWidth'(TurnGapCycles)));
 
+  // ENGINE START HOLD
+  // A step other than BIRTH starts only once the finish phase of the last
+  // one has drained, so that it is never charged for the drain. A BIRTH may
+  // start beside the drain, because its slot is free and not the one being
+  // drained, and it asks for its own finish only at its end, long after the
+  // drain has had its port cycles. An ASSOC step also waits until the gate
+  // unit has written the last GATE list, because its matching reads the list
+  // store from the accept on.
+  logic start_beside;
+  logic eng_hold;
+
+  assign start_beside = eng_req_o.kind == StepBirth;
+  assign eng_hold     = (fin_drain_i && !start_beside) || (list_busy_i && eng_req_o.kind == StepAssoc);
+  assign eng_accept_o = eng_valid_o && eng_ready_i;
+
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +141,7 @@ module ovf_sched
         SchedIssue: begin
           if (turn_over) begin
             state_q <= SchedPick;
-          end else if (holder_ready && eng_ready_i) begin
+          end else if (holder_ready && eng_ready_i && !eng_hold) begin
             state_q <= SchedRun;
           end else if (!holder_ready) begin
             gap_q <= gap_q + 1'b1;
@@ -189,7 +207,7 @@ module ovf_sched
   end
 
   // ENGINE PORT
-  assign eng_valid_o = (state_q == SchedIssue) && holder_credit && holder_ready;
+  assign eng_valid_o = (state_q == SchedIssue) && holder_credit && holder_ready && !eng_hold;
   assign eng_req_o   = step_req_i[turn_index];
   assign step_rsp_o  = eng_rsp_i;
 
@@ -245,7 +263,7 @@ module ovf_sched
     if (rst_ni) begin
       assert (!eng_valid_o || holder_credit);
       assert (!(state_q == SchedIssue && !holder_credit) || turn_over);
-      assert (!(issue_credit && holder_ready) || eng_valid_o);
+      assert (!(issue_credit && holder_ready && !eng_hold) || eng_valid_o);
       assert (!eng_done_i || state_q == SchedRun);
       assert ((step_grant_o & (step_grant_o - 1'b1)) == '0);
     end
@@ -262,7 +280,7 @@ module ovf_sched
   else $error("turn kept after its deficit was spent");
 
   ready_with_credit_runs_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_credit && holder_ready |-> eng_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_credit && holder_ready && !eng_hold |-> eng_valid_o)
   else $error("ready holder with credit not issued");
 
   eng_valid_held_a :

@@ -32,7 +32,6 @@ module ovf_top
   logic                       commit_clear;
   ovf_partition_t             commit_old;
   ovf_partition_t             commit_new;
-  logic [Clients-1:0]         part_fault;
   logic [Clients-1:0]         guard_fault;
 
   // CLIENT CONTROL AND QUEUES
@@ -40,7 +39,6 @@ module ovf_top
   logic [Clients-1:0]         soft_reset;
   logic [Clients-1:0]         soft_reset_busy;
   logic [Clients-1:0]         client_clear;
-  logic [Clients-1:0]         client_busy;
   logic [Clients-1:0]         frame_busy;
   logic [Clients-1:0]         push_valid;
   ovf_desc_entry_t            push_entry;
@@ -74,10 +72,6 @@ module ovf_top
   logic                       eng_valid;
   ovf_step_req_t              eng_req;
   logic                       eng_ready;
-  logic                       eng_start_valid;
-  logic                       eng_start_ready;
-  logic                       start_beside;
-  logic                       eng_hold;
   logic                       eng_accept;
   logic                       eng_done;
   ovf_step_rsp_t              eng_rsp;
@@ -225,7 +219,8 @@ module ovf_top
     .commit_valid_o    (commit_valid),
     .commit_client_o   (commit_client),
     .commit_ready_i    (commit_ready),
-    .part_fault_i      (part_fault),
+    .guard_fault_i     (guard_fault),
+    .track_fault_i     (trk_fault),
     .client_enable_o   (client_enable),
     .soft_reset_o      (soft_reset),
     .soft_reset_busy_i (soft_reset_busy),
@@ -371,15 +366,6 @@ module ovf_top
       .rd_addr_i          (det_rd_addr),
       .rd_data_o          (det_rd_data[c])
     );
-
-    // Guard refusals by kind, so that a refused read is charged to the frame
-    // whose list it belongs to
-    assign read_refused[c]   = rd_chk_valid && !rd_chk_ok && rd_chk_client == ClientWidth'(c);
-    assign write_refused[c]  = wr_chk_valid && !wr_chk_ok && wr_chk_client == ClientWidth'(c);
-
-    // Any frame, queued descriptor or transfer keeps the partition locked
-    assign client_busy[c] = client_enable[c] | frame_busy[c] | desc_valid[c]
-                          | rd_outstanding[c] | wr_outstanding[c] | soft_reset_busy[c];
   end
 
   ovf_axi_mgr #(
@@ -435,7 +421,12 @@ module ovf_top
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .stage_i              (stage),
-    .client_busy_i        (client_busy),
+    .client_enable_i      (client_enable),
+    .frame_busy_i         (frame_busy),
+    .desc_valid_i         (desc_valid),
+    .rd_outstanding_i     (rd_outstanding),
+    .wr_outstanding_i     (wr_outstanding),
+    .soft_reset_busy_i    (soft_reset_busy),
     .commit_valid_i       (commit_valid),
     .commit_client_i      (commit_client),
     .commit_ready_o       (commit_ready),
@@ -455,11 +446,10 @@ module ovf_top
     .wr_chk_next_addr_i   (wr_chk_next_addr),
     .wr_chk_next_last_i   (wr_chk_next_last),
     .wr_chk_ok_o          (wr_chk_ok),
+    .read_refused_o       (read_refused),
+    .write_refused_o      (write_refused),
     .fault_o              (guard_fault)
   );
-
-  // Track accesses are checked in the track manager
-  assign part_fault = guard_fault | trk_fault;
 
   // SCHEDULER
   ovf_sched #(
@@ -478,24 +468,14 @@ module ovf_top
     .step_rsp_o      (step_rsp),
     .eng_valid_o     (eng_valid),
     .eng_req_o       (eng_req),
-    .eng_ready_i     (eng_start_ready),
+    .eng_ready_i     (eng_ready),
+    .eng_accept_o    (eng_accept),
+    .fin_drain_i     (fin_drain),
+    .list_busy_i     (list_busy),
     .eng_done_i      (eng_done),
     .eng_rsp_i       (eng_rsp),
     .engine_cycles_o (engine_cycles)
   );
-
-  // A step other than BIRTH starts only once the finish phase of the last
-  // one has drained, so that it is never charged for the drain. A BIRTH may
-  // start beside the drain, because its slot is free and not the one being
-  // drained, and it asks for its own finish only at its end, long after the
-  // drain has had its port cycles.
-  // An ASSOC step also waits until the gate unit has written the last GATE
-  // list, because its matching reads the list store from the accept on.
-  assign start_beside    = eng_req.kind == StepBirth;
-  assign eng_hold        = (fin_drain && !start_beside) || (list_busy && eng_req.kind == StepAssoc);
-  assign eng_start_valid = eng_valid && !eng_hold;
-  assign eng_start_ready = eng_ready && !eng_hold;
-  assign eng_accept      = eng_start_valid && eng_ready;
 
   // MATRIX ENGINE
   ovf_mx_engine #(
@@ -503,7 +483,7 @@ module ovf_top
   ) u_mx_engine (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .step_valid_i   (eng_start_valid),
+    .step_valid_i   (eng_valid),
     .step_req_i     (eng_req),
     .step_ready_o   (eng_ready),
     .step_done_o    (eng_done),

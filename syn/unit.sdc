@@ -59,12 +59,23 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #   part_guard  Staged partitions and commits from register file flops, the
 #               next contents of the AXI check slots from the arbiter and
 #               address logic of the AXI manager, loaded into the guard's
-#               own copies of the slots. Partitions leave from flops, the
-#               check results from a compare behind the slot copies.
+#               own copies of the slots. The busy sources of each client
+#               come from register flops (enable), the frame controller
+#               (frame and soft reset busy, flops and a few gates), the
+#               client queue's flops (descriptor valid) and the AXI
+#               manager's counter compares (outstanding flags). Partitions
+#               and faults leave from flops, the check results and the
+#               refusals from a compare behind the slot copies.
 #   sched       Quantum and weights from register flops, step requests from
 #               the frame controllers (flops and a few gates), engine ready
-#               and done from engine logic, the response from engine flops.
-#               eng_req_o and step_rsp_o are plain multiplexers of inputs.
+#               from the engine's busy flop, done from engine logic, the
+#               response from engine flops, the finish drain from a state
+#               compare in the track manager and the list busy flag from a
+#               flop of ovf_gate. eng_req_o and step_rsp_o are plain
+#               multiplexers of inputs. eng_valid_o, eng_accept_o and
+#               step_grant_o are the issue state gated by the turn holder's
+#               step valid and kind, the drain, the list busy flag and, for
+#               the last two, the engine ready.
 #   track_mgr   Engine and gate requests from decode logic and multiplexers
 #               in those units, partitions and commits from flops. The
 #               arbiter output goes to the track SRAM pins after the
@@ -81,12 +92,14 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #   apb_regs    The APB request straight from the block's port. Status,
 #               levels and counters from flops and a few gates of the queues,
 #               frame controllers, scheduler and guard, active partitions
-#               from the guard's flops, commit_ready_i from one gate in the
-#               guard. Settings leave from register flops. The push, pop,
-#               clear and commit strobes and the push entry are decoded from
-#               the APB access without a flop, and PRDATA and PSLVERR are the
-#               read multiplexer and checks over the flops and status inputs.
-#               PREADY is rst_ni through a buffer.
+#               and the guard's faults from the guard's flops, the track
+#               faults from flops of the track manager, commit_ready_i from
+#               a few gates in the guard. Both faults go straight into the
+#               fault flops. Settings leave from register flops. The push,
+#               pop, clear and commit strobes and the push entry are decoded
+#               from the APB access without a flop, and PRDATA and PSLVERR
+#               are the read multiplexer and checks over the flops and status
+#               inputs. PREADY is rst_ni through a buffer.
 #   client_queue
 #               Push strobe and entry from the APB decode of ovf_apb_regs,
 #               pop and interrupt clear likewise. Enables from register
@@ -127,8 +140,11 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               marks from flops, the counts and fences through the run
 #               buffer multiplexer.
 # A few ports still pass through a unit without a flop: the scheduler's
-# eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
-# the guard (one gate), and the engine and gate request to ready paths of the
+# eng_req_o and step_rsp_o multiplexers and its start hold from step_valid_i,
+# step_req_i, fin_drain_i, list_busy_i and eng_ready_i to eng_valid_o,
+# eng_accept_o and step_grant_o (a multiplexer, a compare of the step kind
+# and a few gates), the six busy sources to commit_ready_o of the guard (an
+# OR and one gate), and the engine and gate request to ready paths of the
 # track manager. In the host units, the APB request and the status inputs
 # reach PRDATA, PSLVERR and the strobes of ovf_apb_regs, enable_i and
 # soft_reset_busy_i reach push_ok_o and irq_enable_i reaches irq_o of the

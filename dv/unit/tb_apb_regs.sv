@@ -32,7 +32,8 @@ module tb_apb_regs;
   logic                               commit_valid;
   logic            [ ClientWidth-1:0] commit_client;
   logic            [ ClientCount-1:0] commit_ready;
-  logic            [ ClientCount-1:0] part_fault;
+  logic            [ ClientCount-1:0] guard_fault;
+  logic            [ ClientCount-1:0] track_fault;
   logic            [ ClientCount-1:0] client_enable;
   logic            [ ClientCount-1:0] soft_reset;
   logic            [ ClientCount-1:0] soft_reset_busy;
@@ -66,7 +67,8 @@ module tb_apb_regs;
     .commit_valid_o   (commit_valid),
     .commit_client_o  (commit_client),
     .commit_ready_i   (commit_ready),
-    .part_fault_i     (part_fault),
+    .guard_fault_i    (guard_fault),
+    .track_fault_i    (track_fault),
     .client_enable_o  (client_enable),
     .soft_reset_o     (soft_reset),
     .soft_reset_busy_i(soft_reset_busy),
@@ -181,7 +183,8 @@ module tb_apb_regs;
 
     apb_req = '0;
     commit_ready = '1;
-    part_fault = '0;
+    guard_fault = '0;
+    track_fault = '0;
     soft_reset_busy = '0;
     frame_busy = '0;
     push_ok = '1;
@@ -321,22 +324,46 @@ module tb_apb_regs;
     write_reg(32'(RegCommit), 0, 1'b1);
     commit_ready = '1;
 
-    // Fault status, a set beside a clear stays set
+    // Fault status from either checker, a set beside a clear stays set
     @(negedge clk);
-    part_fault = 2'b11;
+    guard_fault = 2'b01;
+    track_fault = 2'b10;
     @(negedge clk);
-    part_fault = '0;
+    guard_fault = '0;
+    track_fault = '0;
     read_reg(32'(RegFault), 3);
     write_reg(32'(RegFault), 1);
     read_reg(32'(RegFault), 2);
+    write_reg(32'(RegFault), 2);
+    @(negedge clk);
+    guard_fault = 2'b10;
+    track_fault = 2'b01;
+    @(negedge clk);
+    guard_fault = '0;
+    track_fault = '0;
+    read_reg(32'(RegFault), 3);
+    write_reg(32'(RegFault), 3);
+    read_reg(32'(RegFault), 0);
     fork
       write_reg(32'(RegFault), 2);
       begin
         @(negedge clk);
         @(negedge clk);
-        part_fault = 2'b10;
+        guard_fault = 2'b10;
         @(negedge clk);
-        part_fault = '0;
+        guard_fault = '0;
+      end
+    join
+    read_reg(32'(RegFault), 2);
+    write_reg(32'(RegFault), 2);
+    fork
+      write_reg(32'(RegFault), 2);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        track_fault = 2'b10;
+        @(negedge clk);
+        track_fault = '0;
       end
     join
     read_reg(32'(RegFault), 2);

@@ -19,12 +19,14 @@ module tb_part_guard;
   localparam int unsigned WatchdogCycles = 100_000;
   localparam int unsigned ErrorLines = 19;
   localparam int unsigned RandomRounds = 3000;
+  localparam int unsigned BusySources = 6;
 
   logic                             clk;
   logic                             rst_n;
 
   ovf_partition_t                   stage          [ClientCount];
   logic           [ClientCount-1:0] client_busy;
+  logic           [ClientCount-1:0] busy_source    [BusySources];
   logic                             commit_valid;
   logic           [ClientWidth-1:0] commit_client;
   logic           [ClientCount-1:0] commit_ready;
@@ -45,6 +47,8 @@ module tb_part_guard;
   logic           [  AddrWidth-1:0] wr_chk_addr;
   logic           [  AddrWidth-1:0] wr_chk_last;
   logic                             wr_chk_ok;
+  logic           [ClientCount-1:0] read_refused;
+  logic           [ClientCount-1:0] write_refused;
   logic           [ClientCount-1:0] fault;
 
   // The register file selects the result of the client it writes
@@ -56,7 +60,12 @@ module tb_part_guard;
     .clk_i               (clk),
     .rst_ni              (rst_n),
     .stage_i             (stage),
-    .client_busy_i       (client_busy),
+    .client_enable_i     (busy_source[0]),
+    .frame_busy_i        (busy_source[1]),
+    .desc_valid_i        (busy_source[2]),
+    .rd_outstanding_i    (busy_source[3]),
+    .wr_outstanding_i    (busy_source[4]),
+    .soft_reset_busy_i   (busy_source[5]),
     .commit_valid_i      (commit_valid),
     .commit_client_i     (commit_client),
     .commit_ready_o      (commit_ready),
@@ -76,6 +85,8 @@ module tb_part_guard;
     .wr_chk_next_addr_i  (wr_chk_addr),
     .wr_chk_next_last_i  (wr_chk_last),
     .wr_chk_ok_o         (wr_chk_ok),
+    .read_refused_o      (read_refused),
+    .write_refused_o     (write_refused),
     .fault_o             (fault)
   );
 
@@ -177,6 +188,24 @@ module tb_part_guard;
     end
   end
 
+  // A busy client is made busy by one or more of the sources, drawn at random
+  // unless one source is named
+  task automatic set_busy(logic [ClientCount-1:0] busy, int source = -1);
+    client_busy = busy;
+    for (int s = 0; s < BusySources; s++) busy_source[s] = '0;
+    for (int c = 0; c < ClientCount; c++) begin
+      if (!busy[c]) continue;
+      if (source >= 0) begin
+        busy_source[source][c] = 1'b1;
+      end else begin
+        busy_source[$urandom_range(BusySources - 1)][c] = 1'b1;
+        for (int s = 0; s < BusySources; s++) begin
+          if ($urandom_range(3) == 0) busy_source[s][c] = 1'b1;
+        end
+      end
+    end
+  endtask
+
   task automatic idle_inputs();
     commit_valid = 1'b0;
     rd_chk_load  = 1'b1;
@@ -276,8 +305,15 @@ module tb_part_guard;
     if (wr_chk_ok != exp_wr)
       fail($sformatf("write check of client %0d at %h", model_wr_slot.client, model_wr_slot.addr));
     for (int c = 0; c < ClientCount; c++) begin
-      faults_expected[c] += int'((model_rd_slot.valid && !exp_rd && model_rd_slot.client == c)
-                                 || (model_wr_slot.valid && !exp_wr && model_wr_slot.client == c));
+      bit exp_rd_refused;
+      bit exp_wr_refused;
+      exp_rd_refused = model_rd_slot.valid && !exp_rd && model_rd_slot.client == c;
+      exp_wr_refused = model_wr_slot.valid && !exp_wr && model_wr_slot.client == c;
+      if (read_refused[c] != exp_rd_refused)
+        fail($sformatf("read refusal of client %0d: %0d", c, read_refused[c]));
+      if (write_refused[c] != exp_wr_refused)
+        fail($sformatf("write refusal of client %0d: %0d", c, write_refused[c]));
+      faults_expected[c] += int'(exp_rd_refused || exp_wr_refused);
     end
   endtask
 
@@ -306,7 +342,7 @@ module tb_part_guard;
   // TESTS
   initial begin
     idle_inputs();
-    client_busy = '0;
+    set_busy('0);
     commit_client = '0;
     rd_chk_client = '0;
     rd_chk_addr = '0;
@@ -336,6 +372,7 @@ module tb_part_guard;
     idle_inputs();
     #1;
     if (rd_chk_ok) fail("reset window grants an access");
+    if (read_refused != 3'b010 || write_refused != '0) fail("refusal of the reset window");
     faults_expected[1]++;
     @(negedge clk);
     @(negedge clk);
@@ -358,11 +395,13 @@ module tb_part_guard;
     set_stage(1, 21, 41, 64'h2_0000, 64'h100_0000_0000);
     commit(1, 1'b0, "limit past the address space");
     set_stage(1, 21, 41, 64'h2_0000, 64'h2_ffff);
-    client_busy = 3'b010;
-    commit(1, 1'b0, "busy client");
-    client_busy = 3'b001;
-    commit(1, 1'b1, "commit beside a busy client");
-    client_busy = '0;
+    for (int s = 0; s < BusySources; s++) begin
+      set_busy(3'b010, s);
+      commit(1, 1'b0, $sformatf("client busy by source %0d", s));
+    end
+    set_busy(3'b101);
+    commit(1, 1'b1, "commit beside busy clients");
+    set_busy('0);
     commit(3, 1'b0, "client not built");
     set_stage(2, 42, 63, 64'h0, 64'hffff);
     commit(2, 1'b1, "window at zero beside uncommitted reset windows");
@@ -384,6 +423,7 @@ module tb_part_guard;
     idle_inputs();
     #1;
     if (!rd_chk_ok || wr_chk_ok) fail("window edge checks");
+    if (read_refused != '0 || write_refused != 3'b001) fail("refusals at the window edge");
     faults_expected[0]++;
 
     // Random commits and checks
@@ -391,9 +431,9 @@ module tb_part_guard;
       automatic int c = $urandom_range(3);
       if ($urandom_range(3) == 0) begin
         if (c < ClientCount) random_stage(c);
-        client_busy = ClientCount'($urandom_range(7) & $urandom_range(7));
+        set_busy(ClientCount'($urandom_range(7) & $urandom_range(7)));
         commit(c, model_commit_ok(c), "random commit");
-        client_busy = '0;
+        set_busy('0);
       end else begin
         random_checks();
       end

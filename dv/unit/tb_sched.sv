@@ -35,6 +35,9 @@ module tb_sched;
   logic                             eng_valid;
   ovf_step_req_t                    eng_req;
   logic                             eng_ready;
+  logic                             eng_accept;
+  logic                             fin_drain;
+  logic                             list_busy;
   logic                             eng_done;
   ovf_step_rsp_t                    eng_rsp;
   logic          [CounterWidth-1:0] engine_cycles[ClientCount];
@@ -56,6 +59,9 @@ module tb_sched;
     .eng_valid_o    (eng_valid),
     .eng_req_o      (eng_req),
     .eng_ready_i    (eng_ready),
+    .eng_accept_o   (eng_accept),
+    .fin_drain_i    (fin_drain),
+    .list_busy_i    (list_busy),
     .eng_done_i     (eng_done),
     .eng_rsp_i      (eng_rsp),
     .engine_cycles_o(engine_cycles)
@@ -79,6 +85,7 @@ module tb_sched;
   } len_mode_e;
 
   logic      enabled    [ClientCount];
+  ovf_step_e step_kind  [ClientCount];
   len_mode_e len_mode   [ClientCount];
   int        len_fixed  [ClientCount];
   int        len_low    [ClientCount];
@@ -123,7 +130,7 @@ module tb_sched;
           if (gap_left[c] <= 1) begin
             step_valid[c]      <= 1'b1;
             step_req[c]        <= '0;
-            step_req[c].kind   <= StepPredict;
+            step_req[c].kind   <= step_kind[c];
             step_req[c].client <= ClientWidth'(c);
             step_req[c].det    <= DetWidth'(draw_length(c));
             ready_since[c]     <= cycle + 1;
@@ -200,6 +207,9 @@ module tb_sched;
       if (eng_valid && eng_req != step_req[eng_req.client]) begin
         fail($sformatf("engine request is not the client's step"));
       end
+      if (eng_accept != (eng_valid && eng_ready)) begin
+        fail("accept differs from the engine handshake");
+      end
     end
   end
 
@@ -213,6 +223,7 @@ module tb_sched;
     rst_n = 1'b0;
     for (int c = 0; c < ClientCount; c++) begin
       enabled[c]     = 1'b0;
+      step_kind[c]   = StepPredict;
       weight[c]      = 4'd1;
       len_mode[c]    = LenFixed;
       len_fixed[c]   = 10;
@@ -228,6 +239,8 @@ module tb_sched;
     end
     quantum      = 16'd128;
     client_clear = '0;
+    fin_drain    = 1'b0;
+    list_busy    = 1'b0;
     grant_log.delete();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -347,6 +360,56 @@ module tb_sched;
     end
     expected.push_back(1);
     check_order("cleared deficit", expected);
+  endtask
+
+  // START HOLD
+  // A step waits while the finish phase drains, except a BIRTH, and an ASSOC
+  // also waits while the gate unit writes its lists. A held step is granted
+  // once the hold ends.
+  task automatic hold_case(string name, ovf_step_e kind, logic drain, logic lists, logic held);
+    int grants;
+    int waited;
+    @(posedge clk);
+    #1;
+    step_kind[0] = kind;
+    fin_drain    = drain;
+    list_busy    = lists;
+    enabled[0]   = 1'b1;
+    grants       = grant_log.size();
+    wait (step_valid[0]);
+    if (held) begin
+      repeat (30) begin
+        @(posedge clk);
+        if (eng_valid || grant_log.size() != grants) fail($sformatf("%s: step not held", name));
+      end
+      #1;
+      fin_drain = 1'b0;
+      list_busy = 1'b0;
+    end
+    waited = 0;
+    while (grant_log.size() == grants && waited < 4) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (grant_log.size() == grants) fail($sformatf("%s: step not granted", name));
+    #1;
+    enabled[0] = 1'b0;
+    fin_drain  = 1'b0;
+    list_busy  = 1'b0;
+    wait (step_done[0]);
+    if (held) $display("%s: held, granted %0d cycles after the hold ended", name, waited);
+    else $display("%s: granted %0d cycles after the step was offered", name, waited);
+  endtask
+
+  task automatic test_start_hold();
+    reset_bench();
+    len_fixed[0] = 20;
+    hold_case("PREDICT beside a drain", StepPredict, 1'b1, 1'b0, 1'b1);
+    hold_case("BIRTH beside a drain", StepBirth, 1'b1, 1'b0, 1'b0);
+    hold_case("ASSOC beside a list write", StepAssoc, 1'b0, 1'b1, 1'b1);
+    hold_case("PREDICT beside a list write", StepPredict, 1'b0, 1'b1, 1'b0);
+    hold_case("ASSOC beside a drain", StepAssoc, 1'b1, 1'b0, 1'b1);
+    hold_case("BIRTH beside a list write", StepBirth, 1'b0, 1'b1, 1'b0);
   endtask
 
   // FAIR SHARE
@@ -483,6 +546,7 @@ module tb_sched;
     test_fair_share("fair share 4:2:1:1", fair, 20, 300, LenUniform, 300_000, ShareTolerance, 1'b1);
     test_fair_share("fair share long steps", fair, 20, 300, LenLong, 300_000, ShareTolerance, 1'b1);
     test_fair_share("very long steps", fair, 100, 1000, LenUniform, 300_000, 2, 1'b0);
+    test_start_hold();
 
     if (errors == 0) begin
       $display("TEST PASSED");

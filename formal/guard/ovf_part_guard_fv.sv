@@ -5,7 +5,12 @@ module ovf_part_guard_fv
   input logic                             clk_i,
   input logic                             rst_ni,
   input ovf_partition_t                   stage_i         [4],
-  input logic           [            3:0] client_busy_i,
+  input logic           [            3:0] client_enable_i,
+  input logic           [            3:0] frame_busy_i,
+  input logic           [            3:0] desc_valid_i,
+  input logic           [            3:0] rd_outstanding_i,
+  input logic           [            3:0] wr_outstanding_i,
+  input logic           [            3:0] soft_reset_busy_i,
   input logic                             commit_valid_i,
   input logic           [ClientWidth-1:0] commit_client_i,
   input logic                             rd_chk_load_i,
@@ -39,9 +44,14 @@ module ovf_part_guard_fv
   ovf_partition_t       commit_new;
   logic                 rd_chk_ok;
   logic                 wr_chk_ok;
+  logic           [3:0] read_refused;
+  logic           [3:0] write_refused;
   logic           [3:0] fault;
+  logic           [3:0] client_busy;
 
-  assign commit_ok = commit_ready[commit_client_i];
+  assign commit_ok   = commit_ready[commit_client_i];
+  assign client_busy = client_enable_i | frame_busy_i | desc_valid_i
+                     | rd_outstanding_i | wr_outstanding_i | soft_reset_busy_i;
 
   ovf_part_guard #(
     .Cfg(Cfg)
@@ -49,7 +59,12 @@ module ovf_part_guard_fv
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .stage_i             (stage_i),
-    .client_busy_i       (client_busy_i),
+    .client_enable_i     (client_enable_i),
+    .frame_busy_i        (frame_busy_i),
+    .desc_valid_i        (desc_valid_i),
+    .rd_outstanding_i    (rd_outstanding_i),
+    .wr_outstanding_i    (wr_outstanding_i),
+    .soft_reset_busy_i   (soft_reset_busy_i),
     .commit_valid_i      (commit_valid_i),
     .commit_client_i     (commit_client_i),
     .commit_ready_o      (commit_ready),
@@ -69,6 +84,8 @@ module ovf_part_guard_fv
     .wr_chk_next_addr_i  (wr_chk_next_addr_i),
     .wr_chk_next_last_i  (wr_chk_next_last_i),
     .wr_chk_ok_o         (wr_chk_ok),
+    .read_refused_o      (read_refused),
+    .write_refused_o     (write_refused),
     .fault_o             (fault)
   );
 
@@ -88,17 +105,21 @@ module ovf_part_guard_fv
   // PROPERTIES
   // The checks answer for the slots held in the guard
   logic [3:0]             window_valid;
+  logic                   rd_valid;
   logic [ClientWidth-1:0] rd_client;
   logic [  AddrWidth-1:0] rd_addr;
   logic [  AddrWidth-1:0] rd_last;
+  logic                   wr_valid;
   logic [ClientWidth-1:0] wr_client;
   logic [  AddrWidth-1:0] wr_addr;
   logic [  AddrWidth-1:0] wr_last;
 
   assign window_valid = u_guard.window_valid_q;
+  assign rd_valid     = u_guard.rd_slot_q.valid;
   assign rd_client    = u_guard.rd_slot_q.client;
   assign rd_addr      = u_guard.rd_slot_q.addr;
   assign rd_last      = u_guard.rd_slot_q.last;
+  assign wr_valid     = u_guard.wr_slot_q.valid;
   assign wr_client    = u_guard.wr_slot_q.client;
   assign wr_addr      = u_guard.wr_slot_q.addr;
   assign wr_last      = u_guard.wr_slot_q.last;
@@ -115,8 +136,12 @@ module ovf_part_guard_fv
                              && wr_addr <= wr_last
                              && wr_last <= active[wr_client].limit));
 
+      // a refused burst is reported for its own client only
+      assert (read_refused == ((rd_valid && !rd_chk_ok) ? 4'd1 << rd_client : 4'd0));
+      assert (write_refused == ((wr_valid && !wr_chk_ok) ? 4'd1 << wr_client : 4'd0));
+
       // a commit is accepted only for an idle client
-      assert (!(commit_valid_i && commit_ok) || !client_busy_i[commit_client_i]);
+      assert (!(commit_valid_i && commit_ok) || !client_busy[commit_client_i]);
 
       for (int c = 0; c < 4; c++) begin
         // committed ranges are well formed

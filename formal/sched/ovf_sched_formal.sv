@@ -11,6 +11,11 @@ module ovf_sched_formal
   input logic [ 2:0] has_work_i,
   input logic [ 2:0] client_clear_i,
   input logic [ 2:0] step_valid_i,
+  input ovf_step_e   kind0_i,
+  input ovf_step_e   kind1_i,
+  input ovf_step_e   kind2_i,
+  input logic        fin_drain_i,
+  input logic        list_busy_i,
   input logic        eng_done_i,
   input logic [15:0] done_cycles_i
 );
@@ -34,6 +39,7 @@ module ovf_sched_formal
   logic                             eng_valid;
   ovf_step_req_t                    eng_req;
   logic                             eng_ready;
+  logic                             eng_accept;
   ovf_step_rsp_t                    eng_rsp;
   logic          [CounterWidth-1:0] engine_cycles[3];
 
@@ -41,10 +47,17 @@ module ovf_sched_formal
   assign weight[1] = weight1_i;
   assign weight[2] = weight2_i;
 
+  ovf_step_e                        kind         [3];
+
+  assign kind[0] = kind0_i;
+  assign kind[1] = kind1_i;
+  assign kind[2] = kind2_i;
+
   for (genvar c = 0; c < 3; c++) begin : g_req
     always_comb begin
       step_req[c]        = '0;
       step_req[c].client = ClientWidth'(c);
+      step_req[c].kind   = kind[c];
     end
   end
 
@@ -70,6 +83,9 @@ module ovf_sched_formal
     .eng_valid_o    (eng_valid),
     .eng_req_o      (eng_req),
     .eng_ready_i    (eng_ready),
+    .eng_accept_o   (eng_accept),
+    .fin_drain_i    (fin_drain_i),
+    .list_busy_i    (list_busy_i),
     .eng_done_i     (eng_done_i),
     .eng_rsp_i      (eng_rsp),
     .engine_cycles_o(engine_cycles)
@@ -109,6 +125,13 @@ module ovf_sched_formal
     assume ((step_valid_i & ~has_work_i) == '0);
     assume (quantum_i != '0);
     assume (weight0_i != '0 && weight1_i != '0 && weight2_i != '0);
+  end
+
+  // The gate unit sees the same accept as the engine
+  always_comb begin
+    if (rst_ni) begin
+      assert (eng_accept == (eng_valid && eng_ready));
+    end
   end
 
 endmodule

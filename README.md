@@ -99,7 +99,7 @@ and the `softfloatpy` package.
 | `make synth` | synthesis of the full-size build and timing before placement, failing on negative setup slack or a failing endpoint (outside CI) |
 | `make synth-min` | the same for the smallest build (1 client, 64 tracks, 256 detections), whose netlist the gate-level checks read (outside CI) |
 | `make gl` | Icarus on the `synth-min` netlist with the PDK's cell and SRAM models: reset from unknown flops, and the scene `gl_min_short` against the float64 model (outside CI) |
-| `make pnr` | layout of single units at full size (`ovf_lane`, `ovf_part_guard`, `ovf_sched`, `ovf_track_mgr`, `ovf_gate_match`, `ovf_apb_regs`, `ovf_client_queue`, `ovf_axi_mgr`, `ovf_frame_ctl`, `ovf_det_store`) from `syn/config.mk` and `syn/unit.sdc`, then `syn/pnr_report.py` over their reports (outside CI). The measurement unit, the matrix engine apart from its lanes, the gate unit apart from its matching unit and the top level's own logic are not among them (see the known issues) |
+| `make pnr` | layout of single units at full size (`ovf_lane`, `ovf_part_guard`, `ovf_sched`, `ovf_track_mgr`, `ovf_gate_match`, `ovf_apb_regs`, `ovf_client_queue`, `ovf_axi_mgr`, `ovf_frame_ctl`, `ovf_det_store`) from `syn/config.mk` and `syn/unit.sdc`, then `syn/pnr_report.py` over their reports (outside CI). The measurement unit, the matrix engine apart from its lanes and the gate unit apart from its matching unit are not among them (see the known issues) |
 
 ## Release status
 
