@@ -66,6 +66,13 @@ The datapath units share the pass settings ``rdp_pass_cfg_t`` and the start
 and clear pulses of the sequencer. Streams are valid/ready with a transfer in
 every cycle where both are high.
 
+The read beats of the manager reach both the sequencer and the feed. The
+sequencer keeps the descriptor beats, and the feed takes the sample and tile
+beats and answers the ready of every beat, so a descriptor beat is always
+taken. The registers report the engine busy while either the queue or the
+sequencer is busy, and choose the done or error interrupt from the status of
+each posted completion.
+
 Sequencer interfaces
 --------------------
 
@@ -78,8 +85,8 @@ Signal                   Direction Meaning
 ``post_o``,              out       Completion to the queue and a pulse to the
 ``post_data_o``                    registers, one cycle
 ``rd_seg_*``             out/in    Fetch segment, then the read walk of each pass
-``fetch_valid_i``,       in        Descriptor beats, always taken
-``fetch_data_i``
+``rd_beat_valid_i``,     in        Every read beat of the manager. The sequencer
+``rd_beat_i``                      keeps the descriptor beats (``ReadFetch``)
 ``cube_seg_*``,          out/in    Write segments of the cube and power streams
 ``power_seg_*``
 ``stop_o``               out       No new segment is offered, and the manager drops
@@ -92,8 +99,10 @@ Signal                   Direction Meaning
 ``cfar_start_o``                   and for the CFAR and records when the CFAR runs
 ``pass_o``, ``desc_o``   out       Pass settings and the checked descriptor
 ``drain_o``              out       Every sample of the pass has entered the FFT
-``fft_in_fire_i``,       in        FFT input and output transfers, counted in vectors
-``fft_out_fire_i``
+``fft_in_valid_i``,      in        Handshakes of the FFT input and output, whose
+``fft_in_ready_i``,                transfers are counted in vectors
+``fft_out_valid_i``,
+``fft_out_ready_i``
 ``*_idle_i``,            in        FFT and output stage empty, records written
 ``records_done_i``
 ``*_sat_i``              in        Saturations this cycle, summed per pass

@@ -139,6 +139,30 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               behind the buffer macros (read latency two in the block), the
 #               marks from flops, the counts and fences through the run
 #               buffer multiplexer.
+#   rdp_regs    The APB request straight from the block's port. The busy
+#               flags from a gate over the descriptor queue's flops and from
+#               a flop of the sequencer, the post from a state compare of
+#               the sequencer and its status from a multiplexer behind
+#               sequencer flops, the queue's ready, head and levels from its
+#               FIFO flops and a few gates. The post and its status go into
+#               the interrupt and counter flops. Window and interrupt leave
+#               from flops and gates over flops. The push, pop, soft reset
+#               and coefficient strobes are decoded from the APB access and
+#               the busy flags without a flop, and PRDATA and PSLVERR are the
+#               read multiplexer and checks over the flops and status inputs.
+#               PREADY is rst_ni through a buffer.
+#   rdp_seq     Every read beat from the output FIFO of the AXI manager, and
+#               the FFT input and output handshakes from the window, the FFT
+#               and the output stage, taken by the state, the descriptor
+#               words and the vector counters. Pass settings and the
+#               descriptor leave from flops, start and clear from state
+#               compares.
+#   rdp_tile    Every read beat from the output FIFO of the AXI manager,
+#               pass settings, start and clear from the sequencer, the
+#               sample ready from the window. The beat ready is a compare of
+#               the beat's kind and a few gates over this unit's flops and
+#               clear_i, the samples leave through a multiplexer behind the
+#               beat and output FIFOs.
 # A few ports still pass through a unit without a flop: the scheduler's
 # eng_req_o and step_rsp_o multiplexers and its start hold from step_valid_i,
 # step_req_i, fin_drain_i, list_busy_i and eng_ready_i to eng_valid_o,
@@ -152,7 +176,10 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 # request readies, the check slot outputs and wr_beat_ready_o of the AXI
 # manager. In frame control desc_valid_i and global_enable_i reach desc_pop_o
 # and has_work_o, and in the detection store load_beat_valid_i reaches
-# load_done_o (one gate) and run_buffer_i the counts and fences. Such a path
+# load_done_o (one gate) and run_buffer_i the counts and fences. In the
+# range-Doppler engine queue_busy_i and seq_busy_i reach PRDATA, PSLVERR and
+# the strobes of ovf_rdp_regs as the APB request does, and the beat kind and
+# clear_i reach rd_beat_ready_o of ovf_rdp_tile. Such a path
 # has 20% of the period here. The whole path, from the driving flop through
 # both units, is timed by make synth on the full build.
 

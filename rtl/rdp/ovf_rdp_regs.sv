@@ -19,7 +19,8 @@ module ovf_rdp_regs
   input  apb_req_t              apb_req_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output apb_rsp_t              apb_rsp_o,
-  input  logic                  busy_i,
+  input  logic                  queue_busy_i,
+  input  logic                  seq_busy_i,
   input  logic                  resetting_i,
   output logic                  soft_reset_o,
   output rdp_window_t           window_o,
@@ -30,7 +31,7 @@ module ovf_rdp_regs
   input  rdp_compl_t            compl_head_i,
   output logic                  compl_pop_o,
   input  logic                  post_i,
-  input  logic                  post_error_i,
+  input  logic [           3:0] post_status_i,
   input  logic [LevelWidth-1:0] desc_level_i,
   input  logic [LevelWidth-1:0] compl_level_i,
   output logic                  coef_wr_o,
@@ -68,6 +69,11 @@ module ovf_rdp_regs
   assign offset = apb_req_i.paddr[ApbAddrWidth-1:0];
   assign wdata  = apb_req_i.pwdata;
 
+  // ENGINE STATE
+  logic busy;
+
+  assign busy = queue_busy_i || seq_busy_i;
+
   // REGISTERS
   logic [         31:0] win_base_lo_q;
   logic [ HighBits-1:0] win_base_hi_q;
@@ -93,7 +99,7 @@ module ovf_rdp_regs
   logic coef_access;
   logic coef_blocked;
 
-  assign coef_blocked = busy_i;
+  assign coef_blocked = busy;
   assign coef_access  = access && (offset == RegCoefData) && !coef_blocked;
 
   always_comb begin
@@ -112,24 +118,24 @@ module ovf_rdp_regs
       end
       RegCtrl:      rdata = {31'd0, resetting_i};
       RegStatus: begin
-        rdata     = {16'd0, compl_level_i, desc_level_i, 6'd0, resetting_i, busy_i};
+        rdata     = {16'd0, compl_level_i, desc_level_i, 6'd0, resetting_i, busy};
         read_only = 1'b1;
       end
       RegWinBaseLo: begin
         rdata   = win_base_lo_q;
-        refused = write && busy_i;
+        refused = write && busy;
       end
       RegWinBaseHi: begin
         rdata   = 32'(win_base_hi_q);
-        refused = write && busy_i;
+        refused = write && busy;
       end
       RegWinLimitLo: begin
         rdata   = win_limit_lo_q;
-        refused = write && busy_i;
+        refused = write && busy;
       end
       RegWinLimitHi: begin
         rdata   = 32'(win_limit_hi_q);
-        refused = write && busy_i;
+        refused = write && busy;
       end
       RegDescLo:    rdata = desc_lo_q;
       RegDescHi: begin
@@ -149,7 +155,7 @@ module ovf_rdp_regs
       RegComplPop:  refused = write && !compl_valid_i;
       RegCoefAddr: begin
         rdata   = {15'd0, coef_doppler_q, 6'd0, coef_index_q};
-        refused = write && busy_i;
+        refused = write && busy;
       end
       RegCoefData: begin
         rdata   = 32'(coef_data_q);
@@ -219,9 +225,11 @@ module ovf_rdp_regs
 
   // INTERRUPT AND COUNTERS
   logic [1:0] irq_post;
+  logic       post_error;
 
-  assign irq_post[IrqDone]  = post_i && !post_error_i;
-  assign irq_post[IrqError] = post_i && post_error_i;
+  assign post_error         = post_status_i != 4'(StatusOk);
+  assign irq_post[IrqDone]  = post_i && !post_error;
+  assign irq_post[IrqError] = post_i && post_error;
 
   // A post in the cycle of a clear leaves its bit set
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,9 +314,11 @@ module ovf_rdp_regs
   a_pop_nonempty :
   assert property (compl_pop_o |-> compl_valid_i);
   a_coef_idle :
-  assert property (coef_wr_o || coef_rd_o |-> !busy_i);
+  assert property (coef_wr_o || coef_rd_o |-> !busy);
+  a_post_while_busy :
+  assert property (post_i |-> busy);
   a_window_stable :
-  assert property (busy_i && $past(busy_i) |-> $stable(window_o));
+  assert property (busy && $past(busy) |-> $stable(window_o));
 `endif
 
 endmodule

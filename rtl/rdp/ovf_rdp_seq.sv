@@ -24,8 +24,8 @@ module ovf_rdp_seq
   output logic                            rd_seg_valid_o,
   output rdp_segment_t                    rd_seg_o,
   input  logic                            rd_seg_ready_i,
-  input  logic                            fetch_valid_i,
-  input  logic           [          63:0] fetch_data_i,
+  input  logic                            rd_beat_valid_i,
+  input  rdp_read_beat_t                  rd_beat_i,
   output logic                            cube_seg_valid_o,
   output rdp_segment_t                    cube_seg_o,
   input  logic                            cube_seg_ready_i,
@@ -43,8 +43,10 @@ module ovf_rdp_seq
   output rdp_pass_cfg_t                   pass_o,
   output rdp_desc_t                       desc_o,
   output logic                            drain_o,
-  input  logic                            fft_in_fire_i,
-  input  logic                            fft_out_fire_i,
+  input  logic                            fft_in_valid_i,
+  input  logic                            fft_in_ready_i,
+  input  logic                            fft_out_valid_i,
+  input  logic                            fft_out_ready_i,
   input  logic                            tile_idle_i,
   input  logic                            fft_idle_i,
   input  logic                            integ_idle_i,
@@ -125,6 +127,7 @@ module ovf_rdp_seq
   // Decisions
   logic                               abort;
   logic                               bus_error;
+  logic                               fetch_valid;
   logic                               fetch_last;
   logic                               in_pass;
   logic                               out_done;
@@ -138,8 +141,11 @@ module ovf_rdp_seq
 
   assign abort      = resetting_q || soft_reset_i;
   assign bus_error  = error_i.valid;
-  assign fetch_last = fetch_valid_i && beat_index_q == BeatIndexWidth'(DescBeats - 1);
+  assign fetch_last = fetch_valid && beat_index_q == BeatIndexWidth'(DescBeats - 1);
   assign in_pass    = state_q inside {SeqRange, SeqDoppler};
+
+  // Descriptor beats
+  assign fetch_valid = rd_beat_valid_i && rd_beat_i.kind == ReadFetch;
 
   // DESCRIPTOR WINDOW
   logic [AddrWidth:0] desc_last;
@@ -311,8 +317,8 @@ module ovf_rdp_seq
         end_detail_q <= '0;
         phase_q      <= PhaseFetch;
       end
-      if (state_q == SeqFetchWait && fetch_valid_i) begin
-        words_q[beat_index_q] <= fetch_data_i;
+      if (state_q == SeqFetchWait && fetch_valid) begin
+        words_q[beat_index_q] <= rd_beat_i.data;
         beat_index_q          <= beat_index_q + 1'b1;
       end
 
@@ -506,6 +512,11 @@ module ovf_rdp_seq
   vector_t                 out_vector_q;
   vector_t                 vectors_q;
   logic                    drain_q;
+  logic                    fft_in_fire;
+  logic                    fft_out_fire;
+
+  assign fft_in_fire  = fft_in_valid_i && fft_in_ready_i;
+  assign fft_out_fire = fft_out_valid_i && fft_out_ready_i;
 
   assign in_done  = in_vector_q == vectors_q;
   assign out_done = out_vector_q == vectors_q;
@@ -526,14 +537,14 @@ module ovf_rdp_seq
       out_vector_q <= '0;
       vectors_q    <= enter_doppler ? bin_vectors : chirp_vectors;
     end else begin
-      if (fft_in_fire_i && !in_done) begin
+      if (fft_in_fire && !in_done) begin
         in_sample_q <= in_sample_q + 1'b1;
         if (in_sample_q == size_mask_q) begin
           in_sample_q <= '0;
           in_vector_q <= in_vector_q + 1'b1;
         end
       end
-      if (fft_out_fire_i && !out_done) begin
+      if (fft_out_fire && !out_done) begin
         out_sample_q <= out_sample_q + 1'b1;
         if (out_sample_q == size_mask_q) begin
           out_sample_q <= '0;
@@ -707,11 +718,11 @@ module ovf_rdp_seq
   a_doppler_after_writes :
   assert property (state_q == SeqDopplerStart |-> wr_idle_i && rd_idle_i);
   a_fetch_beats_expected :
-  assert property (fetch_valid_i |-> state_q == SeqFetchWait || state_q == SeqStop);
+  assert property (fetch_valid |-> state_q == SeqFetchWait || state_q == SeqStop);
   a_ok_only_complete :
   assert property (post_o && post_data_o.status == StatusOk |-> in_done && out_done);
   a_no_extra_output :
-  assert property (in_pass && out_done |-> !fft_out_fire_i);
+  assert property (in_pass && out_done |-> !fft_out_fire);
 `endif
 
 endmodule

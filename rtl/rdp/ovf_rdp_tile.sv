@@ -41,6 +41,16 @@ module ovf_rdp_tile
 
   assign unused_pass = ^{pass_i.size_log, pass_i.scale};
 
+  // READ BEATS BY KIND
+  // Descriptor beats belong to the sequencer, which always takes them
+  logic fetch_beat;
+  logic beat_valid;
+  logic beat_ready;
+
+  assign fetch_beat      = rd_beat_i.kind == ReadFetch;
+  assign beat_valid      = rd_beat_valid_i && !fetch_beat;
+  assign rd_beat_ready_o = fetch_beat || beat_ready;
+
   // PASS SETTINGS
   // The settings are static from before start_i, so registered copies serve
   // the pass and keep the configuration inputs off the datapath.
@@ -71,7 +81,7 @@ module ovf_rdp_tile
   logic  [BeatLevelWidth-1:0] unused_beat_level;
   beat_t                      beat_head;
 
-  assign beat_push = !clear_i && !doppler_q && rd_beat_valid_i && !beat_full;
+  assign beat_push = !clear_i && !doppler_q && beat_valid && !beat_full;
 
   ovf_fifo #(
     .T    (beat_t),
@@ -124,11 +134,11 @@ module ovf_rdp_tile
   chirp_t                read_chirp_q;
   logic   [BinWidth-1:0] read_bin_q;
 
-  assign tile_write      = !clear_i && doppler_q && rd_beat_valid_i && !tile_full_q[write_buffer_q];
+  assign tile_write      = !clear_i && doppler_q && beat_valid && !tile_full_q[write_buffer_q];
   assign write_last      = write_word_q == last_word_q;
   assign read_last       = read_chirp_q == last_chirp_q && read_bin_q == BinWidth'(TileBins - 1);
 
-  assign rd_beat_ready_o = !clear_i && (doppler_q ? !tile_full_q[write_buffer_q] : !beat_full);
+  assign beat_ready      = !clear_i && (doppler_q ? !tile_full_q[write_buffer_q] : !beat_full);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,8 +287,10 @@ module ovf_rdp_tile
   assert property (beat_waiting |=> clear_i || rd_beat_valid_i && $stable(rd_beat_i));
   a_sample_held :
   assert property (sample_waiting |=> clear_i || sample_valid_o && $stable(sample_o));
+  a_fetch_taken :
+  assert property (rd_beat_valid_i && fetch_beat |-> rd_beat_ready_o);
   a_beat_kind :
-  assert property (rd_beat_valid_i |->
+  assert property (beat_valid |->
                    rd_beat_i.kind == (doppler_q ? 2'(ReadTile) : 2'(ReadSamples)));
   a_pass_static :
   assert property (!idle_o |-> $stable(pass_i));

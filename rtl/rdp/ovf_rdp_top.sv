@@ -23,7 +23,6 @@ module ovf_rdp_top
   localparam int unsigned LevelWidth = 4;
 
   // HOST AND QUEUES
-  logic                            busy;
   logic                            queue_busy;
   logic                            seq_busy;
   logic                            resetting;
@@ -57,9 +56,6 @@ module ovf_rdp_top
   logic                            rd_beat_valid;
   rdp_read_beat_t                  rd_beat;
   logic                            rd_beat_ready;
-  logic                            fetch_valid;
-  logic                            tile_beat_valid;
-  logic                            tile_beat_ready;
   logic           [NumStreams-1:0] wr_seg_valid;
   rdp_segment_t                    wr_seg          [NumStreams];
   logic           [NumStreams-1:0] wr_seg_ready;
@@ -105,8 +101,6 @@ module ovf_rdp_top
   logic                            power_sat;
 
   // REGISTERS
-  assign busy = queue_busy || seq_busy;
-
   ovf_rdp_regs #(
     .Cfg      (Cfg),
     .apb_req_t(apb_req_t),
@@ -116,7 +110,8 @@ module ovf_rdp_top
     .rst_ni        (rst_ni),
     .apb_req_i     (apb_req_i),
     .apb_rsp_o     (apb_rsp_o),
-    .busy_i        (busy),
+    .queue_busy_i  (queue_busy),
+    .seq_busy_i    (seq_busy),
     .resetting_i   (resetting),
     .soft_reset_o  (soft_reset),
     .window_o      (window),
@@ -127,7 +122,7 @@ module ovf_rdp_top
     .compl_head_i  (compl_head),
     .compl_pop_o   (compl_pop),
     .post_i        (post),
-    .post_error_i  (post_data.status != StatusOk),
+    .post_status_i (post_data.status),
     .desc_level_i  (desc_level),
     .compl_level_i (compl_level),
     .coef_wr_o      (coef_wr),
@@ -180,8 +175,8 @@ module ovf_rdp_top
     .rd_seg_valid_o   (rd_seg_valid),
     .rd_seg_o         (rd_seg),
     .rd_seg_ready_i   (rd_seg_ready),
-    .fetch_valid_i    (fetch_valid),
-    .fetch_data_i     (rd_beat.data),
+    .rd_beat_valid_i  (rd_beat_valid),
+    .rd_beat_i        (rd_beat),
     .cube_seg_valid_o (wr_seg_valid[StreamCube]),
     .cube_seg_o       (wr_seg[StreamCube]),
     .cube_seg_ready_i (wr_seg_ready[StreamCube]),
@@ -198,8 +193,10 @@ module ovf_rdp_top
     .pass_o           (pass),
     .desc_o           (desc),
     .drain_o          (drain),
-    .fft_in_fire_i    (win_valid && win_ready),
-    .fft_out_fire_i   (fft_valid && fft_ready),
+    .fft_in_valid_i   (win_valid),
+    .fft_in_ready_i   (win_ready),
+    .fft_out_valid_i  (fft_valid),
+    .fft_out_ready_i  (fft_ready),
     .tile_idle_i      (tile_idle),
     .fft_idle_i       (fft_idle),
     .integ_idle_i     (integ_idle),
@@ -241,12 +238,6 @@ module ovf_rdp_top
     .clear_i        (clear)
   );
 
-  // READ BEATS BY KIND
-  // Descriptor beats go to the sequencer, which always takes them
-  assign fetch_valid     = rd_beat_valid && rd_beat.kind == ReadFetch;
-  assign tile_beat_valid = rd_beat_valid && rd_beat.kind != ReadFetch;
-  assign rd_beat_ready   = (rd_beat.kind == ReadFetch) || tile_beat_ready;
-
   // FEED
   ovf_rdp_tile #(
     .Cfg(Cfg)
@@ -256,9 +247,9 @@ module ovf_rdp_top
     .pass_i         (pass),
     .start_i        (start),
     .clear_i        (clear),
-    .rd_beat_valid_i(tile_beat_valid),
+    .rd_beat_valid_i(rd_beat_valid),
     .rd_beat_i      (rd_beat),
-    .rd_beat_ready_o(tile_beat_ready),
+    .rd_beat_ready_o(rd_beat_ready),
     .sample_valid_o (sample_valid),
     .sample_o       (sample),
     .sample_ready_i (sample_ready),
@@ -383,10 +374,8 @@ module ovf_rdp_top
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_fetch_taken :
-  assert property (fetch_valid |-> rd_beat_ready);
-  a_post_while_busy :
-  assert property (post |-> busy);
+  default disable iff (!rst_ni);
+
   a_no_push_resetting :
   assert property (resetting |-> !push);
 `endif
