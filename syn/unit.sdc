@@ -59,13 +59,23 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #   part_guard  Staged partitions and commits from register file flops, the
 #               next contents of the AXI check slots from the pick flops of
 #               the AXI manager, loaded into the guard's own copies of the
-#               slots on a load and a valid from a few gates there.
-#               Partitions leave from flops, the check results from a
-#               compare behind the slot copies.
+#               slots on a load and a valid from a few gates there. The busy
+#               sources of each client come from register flops (enable),
+#               the frame controller (frame and soft reset busy, flops and a
+#               few gates), the client queue's flops (descriptor valid) and
+#               the AXI manager's counter compares (outstanding flags).
+#               Partitions and faults leave from flops, the check results
+#               and the refusals from a compare behind the slot copies.
 #   sched       Quantum and weights from register flops, step requests from
 #               the frame controllers (flops and a few gates), engine ready
-#               and done from engine logic, the response from engine flops.
-#               eng_req_o and step_rsp_o are plain multiplexers of inputs.
+#               from the engine's busy flop, done from engine logic, the
+#               response from engine flops, the finish drain from a state
+#               compare in the track manager and the list busy flag from a
+#               flop of ovf_gate. eng_req_o and step_rsp_o are plain
+#               multiplexers of inputs. eng_valid_o, eng_accept_o and
+#               step_grant_o are the issue state gated by the turn holder's
+#               step valid and kind, the drain, the list busy flag and, for
+#               the last two, the engine ready.
 #   track_mgr   Engine and gate requests from decode logic and multiplexers
 #               in those units, partitions and commits from flops. The
 #               arbiter output goes to the track SRAM pins after the
@@ -82,8 +92,10 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #   apb_regs    The APB request straight from the block's port. Status,
 #               levels and counters from flops and a few gates of the queues,
 #               frame controllers, scheduler and guard, active partitions
-#               from the guard's flops, commit_ready_i from one gate in the
-#               guard. The request is decoded in its setup phase into
+#               and the guard's faults from the guard's flops, the track
+#               faults from flops of the track manager, commit_ready_i from
+#               a few gates in the guard. Both faults go straight into the
+#               fault flops. The request is decoded in its setup phase into
 #               flops, which also take the registers that only APB writes
 #               change. Settings and the push entry leave from flops. The
 #               push, pop, clear and commit strobes are PSEL and PENABLE over
@@ -136,9 +148,36 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               behind the buffer macros (read latency two in the block), the
 #               marks and the run buffer's count and fences from flops, the
 #               rejected count through a multiplexer behind flops.
+#   rdp_regs    The APB request straight from the block's port. The busy
+#               flags from a gate over the descriptor queue's flops and from
+#               a flop of the sequencer, the post from a state compare of
+#               the sequencer and its status from a multiplexer behind
+#               sequencer flops, the queue's ready, head and levels from its
+#               FIFO flops and a few gates. The post and its status go into
+#               the interrupt and counter flops. Window and interrupt leave
+#               from flops and gates over flops. The push, pop, soft reset
+#               and coefficient strobes are decoded from the APB access and
+#               the busy flags without a flop, and PRDATA and PSLVERR are the
+#               read multiplexer and checks over the flops and status inputs.
+#               PREADY is rst_ni through a buffer.
+#   rdp_seq     Every read beat from the output FIFO of the AXI manager, and
+#               the FFT input and output handshakes from the window, the FFT
+#               and the output stage, taken by the state, the descriptor
+#               words and the vector counters. Pass settings and the
+#               descriptor leave from flops, start and clear from state
+#               compares.
+#   rdp_tile    Every read beat from the output FIFO of the AXI manager,
+#               pass settings, start and clear from the sequencer, the
+#               sample ready from the window. The beat ready is a compare of
+#               the beat's kind and a few gates over this unit's flops and
+#               clear_i, the samples leave through a multiplexer behind the
+#               beat and output FIFOs.
 # A few ports still pass through a unit without a flop: the scheduler's
-# eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
-# the guard (one gate), and the engine and gate request to ready paths of the
+# eng_req_o and step_rsp_o multiplexers and its start hold from step_valid_i,
+# step_req_i, fin_drain_i, list_busy_i and eng_ready_i to eng_valid_o,
+# eng_accept_o and step_grant_o (a multiplexer, a compare of the step kind
+# and a few gates), the six busy sources to commit_ready_o of the guard (an
+# OR and one gate), and the engine and gate request to ready paths of the
 # track manager. In the host units, PSEL, PENABLE and the status inputs
 # reach PRDATA, PSLVERR and the strobes of ovf_apb_regs, enable_i and
 # soft_reset_busy_i reach push_ok_o and irq_enable_i reaches irq_o of the
@@ -147,8 +186,11 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 # loads and the W ready wr_beat_ready_o, each through a few gates. In frame
 # control desc_valid_i and global_enable_i reach desc_pop_o and has_work_o,
 # and in the detection store load_beat_valid_i reaches load_done_o (one gate).
-# Such a path has 20% of the period here. The whole path, from the driving
-# flop through both units, is timed by make synth on the full build.
+# In the range-Doppler engine queue_busy_i and seq_busy_i reach PRDATA,
+# PSLVERR and the strobes of ovf_rdp_regs as the APB request does, and the
+# beat kind and clear_i reach rd_beat_ready_o of ovf_rdp_tile. Such a path
+# has 20% of the period here. The whole path, from the driving flop through
+# both units, is timed by make synth on the full build.
 
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
