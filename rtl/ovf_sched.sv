@@ -295,7 +295,7 @@ module ovf_sched
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      assert (!offer_left_q || (turn_q == offer_turn_q && (eng_valid_o || !holder_ready)));
+      assert (!offer_left_q || (turn_q == offer_turn_q && (eng_valid_o || !holder_ready || eng_hold)));
       assert (!eng_valid_o || holder_credit);
       assert (!(state_q == SchedIssue && !holder_credit) || turn_over);
       assert (!(issue_credit && holder_ready && !eng_hold) || eng_valid_o);
@@ -319,11 +319,12 @@ module ovf_sched
   else $error("ready holder with credit not issued");
 
   // A step offered to the engine and not taken is dropped when its client
-  // withdraws it, and the turn then passes on as for a holder without a step
+  // withdraws it or the start hold rises. After a withdrawal the turn passes
+  // on as for a holder without a step.
   eng_valid_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    eng_valid_o && !eng_ready_i
-                   |=> $stable(turn_q) && ((eng_valid_o && $stable(eng_req_o)) || !holder_ready))
+                   |=> $stable(turn_q) && ((eng_valid_o && $stable(eng_req_o)) || !holder_ready || eng_hold))
   else $error("engine request dropped before it was taken");
 
   done_in_step_a :

@@ -596,9 +596,9 @@ module tb_apb_regs;
       read_reg(32'(RegFault), 3);
       begin
         @(setup_begins);
-        part_fault = 2'b01;
+        guard_fault = 2'b01;
         @(access_begins);
-        part_fault = '0;
+        guard_fault = '0;
       end
     join
     write_reg(32'(RegFault), 3);

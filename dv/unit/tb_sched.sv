@@ -459,6 +459,8 @@ module tb_sched;
                      grant_log.size() - first_grant));
     end
     $display("%s: offer dropped, client 1 granted %0d cycles after the withdrawal", name, resumed);
+  endtask
+
   // START HOLD
   // A step waits while the finish phase drains, except a BIRTH, and an ASSOC
   // also waits while the gate unit writes its lists. A held step is granted
