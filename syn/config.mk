@@ -88,10 +88,10 @@ export CORE_AREA             = 17.5 17.5 2752.5 1189.5
 export MACRO_PLACEMENT_TCL   = $(OVF_ROOT)/syn/det_store_macros.tcl
 export POST_MACRO_PLACE_TCL  = $(OVF_ROOT)/syn/macro_halo.tcl
 export PLACE_PINS_ARGS       = -exclude bottom:* -exclude top:*
-# The incremental global route after the repair on global route parasitics
-# stops on an internal router error (GRT-0183) in this unit. The repairs of
-# clock tree synthesis stand, and the corner timing after route is the check.
-export SKIP_INCREMENTAL_REPAIR = 1
+# The clock reaches flops across a core 2.7 mm wide, and routes around the
+# macros are longer than placement estimates. Without buffers every 100 um
+# the clock wires of this unit had slews near 1.4 ns after global route.
+export CTS_BUF_DISTANCE = 100
 endif
 
 # The matrix engine is laid out with its eight lanes as hard blocks from the
