@@ -134,9 +134,13 @@ The ports follow the unit contract. These points are specific to the engine:
   every lane and the last flag, and then ``gate_done_i``.
 * PREDICT reports ``npd`` when any of its three RSQRT calls raised the flag,
   and ``below_rmin`` when MODEL raised it.
-* An ASSOC step ends in the cycle of ``gate_done_i`` and takes ``more``,
-  ``rescan``, ``slot`` and ``proposals`` from ``gate_rsp_i`` in that cycle.
-  Every other step ends one cycle after ``gate_done_i`` at the earliest.
+* The engine registers ``gate_done_i`` and ``gate_rsp_i`` and acts only on
+  the registered copy, so no output and no lane issue depends on them in
+  the same cycle. A step that waits for the gate unit passes its wait or
+  ends one cycle after ``gate_done_i`` at the earliest. The response of the
+  ``gate_done_i`` cycle is kept to the end of the step, for ``more``,
+  ``rescan``, ``slot`` and ``proposals`` of the step response and for the
+  detection and distance of an UPDATE's finish request.
 
 Step programs
 -------------
@@ -169,18 +173,20 @@ the results are bit-identical to a plain sequence. UPDATE without one only
 runs the finish phase.
 
 BIRTH writes rows 1 to 7 of the new slot. Its SINCOS call takes the azimuth
-of the birth detection in the cycle of ``gate_done_i``, and the constant rows
-are written while the call runs.
+of the birth detection in the cycle after ``gate_done_i``, and the constant
+rows are written while the call runs. The gate unit reads the detection in
+the cycle in which the engine accepts the step, one cycle ahead of the step
+start, so the call goes out in the fourth cycle of the step.
 
 ASSOC only runs the end instruction, and the gate unit does the work. Its
 matching unit starts in the cycle in which the engine accepts the step and
 reads the first list word there, so the first decision falls in the fourth
 cycle of the step. The unit reports done in the cycle after its last
-decision, and the step ends in that cycle. A step therefore takes four cycles
-more than the span from its first to its last decision. Decisions follow
-each other every two cycles while the next offer is at hand and up to every
-four cycles when its list word has to be read first. A step that finds no
-proposer ends in its second cycle.
+decision, and the step ends in the next cycle, on the registered done. A
+step therefore takes five cycles more than the span from its first to its
+last decision. Decisions follow each other every two cycles while the next
+offer is at hand and up to every four cycles when its list word has to be
+read first. A step that finds no proposer ends in its third cycle.
 
 Because the matching reads the list store from the accept on, the top level
 holds an ASSOC step back while the gate unit still writes the list of the
@@ -273,7 +279,7 @@ PREDICT        231    223   231   231    240
 GATE, 0 cand   14     14    6     14
 GATE, 21 cand  83     83    63    71
 GATE, 32 cand  99     99    79    81     90
-ASSOC          3      3     3     3
+ASSOC          4      4     4     4
 UPDATE, hit    177    177   177   177    240
 UPDATE, miss   20     20    20    20     40
 BIRTH          85     68    85    85     50

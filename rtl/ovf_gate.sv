@@ -15,7 +15,7 @@ module ovf_gate
   input  logic         [Cfg.Clients-1:0] client_clear_i,
   input  logic         [Cfg.Clients-1:0] assoc_start_i,
   input  logic                         step_accept_i,
-  // Only the kind and client of the accepted step are read
+  // Only the kind, client and detection of the accepted step are read
   /* verilator lint_off UNUSEDSIGNAL */
   input  ovf_step_req_t                step_next_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -224,8 +224,10 @@ module ovf_gate
   );
 
   // DETECTION READS
-  // BIRTH reads its detection in the start cycle and UPDATE as its held
-  // entry arrives, so the second read cycle of the buffers costs no step time.
+  // BIRTH reads its detection as the engine accepts the step and UPDATE as
+  // its held entry arrives, so the second read cycle of the buffers costs no
+  // step time. The early BIRTH read makes up for the cycle in which the
+  // engine registers gate_done_o.
   logic                  birth_det_rd;
   logic                  update_det_rd;
   logic                  fsm_det_rd;
@@ -233,12 +235,12 @@ module ovf_gate
   logic [ClientBits-1:0] read_client;
 
   assign held_key      = list_rdata_q[pos_rdata_q[WordPosWidth-1:0]].key;
-  assign birth_det_rd  = state_q == GateIdle && step_start_i && step_i.kind == StepBirth;
+  assign birth_det_rd  = state_q == GateIdle && step_accept_i && step_next_i.kind == StepBirth;
   assign update_det_rd = state_q == GateEntryTake;
   assign fsm_det_rd    = birth_det_rd || update_det_rd;
-  assign read_client   = birth_det_rd ? step_i.client[ClientBits-1:0] : client;
+  assign read_client   = birth_det_rd ? step_next_i.client[ClientBits-1:0] : client;
   assign det_rd_addr_o = scan_rd_en ? scan_rd_addr
-                       : birth_det_rd ? step_i.det
+                       : birth_det_rd ? step_next_i.det
                        : held_key.addr;
 
   always_comb begin
@@ -520,7 +522,7 @@ module ovf_gate
             reads_back_q   <= '0;
             rsp_q          <= '0;
             more_q         <= 1'b0;
-            timer_q        <= $bits(timer_q)'(DetReadLatency - 1);
+            timer_q        <= $bits(timer_q)'(DetReadLatency - 2);
             case (step_i.kind)
               StepBirth: state_q <= GateDetWait;
               StepAssoc: state_q <= GateMatch;
@@ -763,6 +765,8 @@ module ovf_gate
   a_store_count: assert property (store_busy_q |=> $stable(cand_count));
   a_store_alone: assert property (store_busy_q |-> !list_fsm_rd && !match_read);
   a_match_accept_idle: assert property (match_start |-> !store_busy_q && state_q == GateIdle);
+  a_birth_accept_idle: assert property (step_accept_i && step_next_i.kind == StepBirth
+                                        |-> state_q == GateIdle);
   a_match_done_in_step: assert property (match_done |-> state_q == GateMatch && done_q);
 `endif
 

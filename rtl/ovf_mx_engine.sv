@@ -166,8 +166,6 @@ module ovf_mx_engine
   logic                                   below_q;
   logic                                   gate_done_q;
   ovf_gate_rsp_t                          gate_rsp_q;
-  logic                                   gate_done;
-  ovf_gate_rsp_t                          gate_rsp;
   logic                                   fin_busy_q;
   logic                                   fin_deleted_q;
   ovf_finish_req_t                        fin_req_d;
@@ -218,22 +216,17 @@ module ovf_mx_engine
   assign step_o       = step_q;
   assign step_done_o  = step_end;
 
-  // An ASSOC step ends in the cycle of gate_done_i and takes its response
-  // from the gate unit directly. The other steps see the registered copy.
-  assign gate_done = gate_done_q || (gate_done_i && step_q.kind == StepAssoc);
-  assign gate_rsp  = (gate_done_q || step_q.kind != StepAssoc) ? gate_rsp_q : gate_rsp_i;
-
   always_comb begin
-    step_rsp_o            = '0;
-    step_rsp_o.cycles     = cycles_q;
-    step_rsp_o.npd        = npd_q;
-    step_rsp_o.below_rmin = below_q;
-    step_rsp_o.gate_more   = gate_rsp.more;
-    step_rsp_o.assoc_more  = gate_rsp.more;
-    step_rsp_o.rescan      = gate_rsp.rescan;
-    step_rsp_o.rescan_slot = gate_rsp.slot;
-    step_rsp_o.proposals   = gate_rsp.proposals;
-    step_rsp_o.deleted    = fin_deleted_q;
+    step_rsp_o             = '0;
+    step_rsp_o.cycles      = cycles_q;
+    step_rsp_o.npd         = npd_q;
+    step_rsp_o.below_rmin  = below_q;
+    step_rsp_o.gate_more   = gate_rsp_q.more;
+    step_rsp_o.assoc_more  = gate_rsp_q.more;
+    step_rsp_o.rescan      = gate_rsp_q.rescan;
+    step_rsp_o.rescan_slot = gate_rsp_q.slot;
+    step_rsp_o.proposals   = gate_rsp_q.proposals;
+    step_rsp_o.deleted     = fin_deleted_q;
   end
 
   // SEQUENCER
@@ -248,10 +241,10 @@ module ovf_mx_engine
       .cond_hit_i      (step_q.matched && !step_q.npd && !step_q.below_rmin),
       .batch_valid_i   (batch_valid_i),
       .batch_last_i    (batch_last_i),
-      .gate_done_i     (gate_done),
-      // The birth detection comes with gate_done_i, so a BIRTH step takes it
-      // in that cycle instead of the next.
-      .birth_ready_i   (gate_done_q || gate_done_i),
+      // Waits end on the registered done, which keeps gate_done_i and
+      // gate_rsp_i away from every output and lane issue.
+      .gate_done_i     (gate_done_q),
+      .birth_ready_i   (gate_done_q),
       .meas_busy_i     (meas_busy_q),
       .fin_busy_i      (fin_busy_q),
       .buf_busy_i      (buf_busy_q),
@@ -568,8 +561,8 @@ module ovf_mx_engine
     if (step_q.kind == StepBirth) begin
       fin_req_d.det_index = 32'(birth_det_i.index);
     end else if (fin_hit) begin
-      fin_req_d.det_index = gate_rsp.det_index;
-      fin_req_d.distance  = gate_rsp.distance;
+      fin_req_d.det_index = gate_rsp_q.det_index;
+      fin_req_d.distance  = gate_rsp_q.distance;
     end
   end
 

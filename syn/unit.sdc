@@ -56,6 +56,23 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #               bus_i and the residual write pass logic in the engine.
 #               bus_data_o is a register file read behind that copy, and
 #               write-back data leaves from the FMA result flops.
+#   mx_engine   Steps from the scheduler's eng_req_o multiplexer and the
+#               top's hold gates, frame contexts from frame controller flops,
+#               the measurement ready and results from flops of ovf_meas and
+#               residuals from the end of its residual pipeline. Batches,
+#               the birth detection, gate_done_i and gate_rsp_i from flops
+#               of ovf_gate or a few gates over them.
+#               gate_done_i and gate_rsp_i are registered here before any
+#               use, so they reach no output and no lane issue. trk_ready_i
+#               is a compare in the track manager of this unit's request
+#               with the rows the finish phase still holds. The sequencer's
+#               issue decision takes trk_ready_i, meas_ready_i and
+#               batch_valid_i through a few gates to step_done_o,
+#               batch_ack_o, fin_valid_o and the lanes' issue_i, and the
+#               batch wait takes batch_valid_i on to trk_valid_o and
+#               meas_valid_o. The birth detection reaches meas_req_o and
+#               fin_req_o through a multiplexer. Every other output leaves
+#               from flops, from the lanes or from multiplexers behind flops.
 #   part_guard  Staged partitions and commits from register file flops, the
 #               next contents of the AXI check slots from the pick flops of
 #               the AXI manager, loaded into the guard's own copies of the
@@ -130,16 +147,19 @@ set_input_delay  -min 0.1 -clock clk -reference_pin $reference [get_ports rst_ni
 #   det_store   List beats, limits, clears and the buffer indices from flops
 #               of the frame controller, the load start from a few gates over
 #               its flops. Read enables and addresses from ovf_gate logic,
-#               the mark block from a compare of the window edge with this
+#               the read of a BIRTH detection from the engine's step accept
+#               and the scheduler's eng_req_o through a few gates there, the
+#               mark block from a compare of the window edge with this
 #               unit's fences_o. They reach the buffer and mark SRAM pins
 #               through an address multiplexer. Read data leave from the flop
 #               behind the buffer macros (read latency two in the block), the
 #               marks and the run buffer's count and fences from flops, the
 #               rejected count through a multiplexer behind flops.
 # A few ports still pass through a unit without a flop: the scheduler's
-# eng_req_o and step_rsp_o multiplexers, client_busy_i to commit_ready_o of
-# the guard (one gate), and the engine and gate request to ready paths of the
-# track manager. In the host units, PSEL, PENABLE and the status inputs
+# eng_req_o and step_rsp_o multiplexers, the engine's issue decision on
+# trk_ready_i, meas_ready_i and batch_valid_i, client_busy_i to
+# commit_ready_o of the guard (one gate), and the engine and gate request to
+# ready paths of the track manager. In the host units, PSEL, PENABLE and the status inputs
 # reach PRDATA, PSLVERR and the strobes of ovf_apb_regs, enable_i and
 # soft_reset_busy_i reach push_ok_o and irq_enable_i reaches irq_o of the
 # client queue, and in the AXI manager the request valids reach the request

@@ -492,7 +492,7 @@ module tb_engine;
       end
       StepBirth: begin
         birth_det <= next_birth;
-        repeat (3) @(posedge clk);
+        repeat (2) @(posedge clk);
         gate_done_pulse();
       end
       default: ;
