@@ -217,9 +217,9 @@ candidate lists with two detection buffers per client added the DA rows.
      - high
      - The frame-time bound of the specification (Frame time) counts 8,192
        proposals in 129 ASSOC steps and 512 births, at the largest step of
-       each kind in the step logs of ``make test-perf``. It comes to 174,154
-       cycles with GATE at 91 cycles from one start to the next, ASSOC at 167
-       a step of 64 proposals (2.52 a proposal) and BIRTH at 50 a birth, so
+       each kind in the step logs of ``make test-perf``. It comes to 174,283
+       cycles with GATE at 91 cycles from one start to the next, ASSOC at 168
+       a step of 64 proposals (2.53 a proposal) and BIRTH at 50 a birth, so
        every kind is within its budget. GATE reached its budget through the
        range marks, ASSOC through its start at the engine accept and BIRTH by
        starting beside the drain of the last record. Every track can hit

@@ -760,16 +760,16 @@ Term                        Cost    Count   Cycles
 SETUP                       57      1       57
 PREDICT                     229     256     58,624
 GATE                        91      256     23,296
-ASSOC                       167     129     21,543
+ASSOC                       168     129     21,672
 UPDATE                      175     256     44,800
 BIRTH                       50      512     25,600
 ``T_change``                48      1       48
 ``T_load``                  0       1       0
 ``T_drain``                 114     1       114
-Bound                                       174,154
+Bound                                       174,283
 =========================== ======= ======= =========
 
-The bound is under 200,000 by 25,846 cycles. Every step kind is within its
+The bound is under 200,000 by 25,717 cycles. Every step kind is within its
 budget in these logs. GATE is counted at 91 from one start to the next,
 against 87 for the largest step itself.
 

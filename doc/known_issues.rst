@@ -87,16 +87,20 @@ out after them.
   laid out again.
 * ``ovf_mx_engine``, with its lanes as hard blocks, was run once to
   detailed placement from the abstract of a placed lane, not of a finished
-  one. Setup fails at -3.885 at the slow corner after placement (-1.542
+  one. Setup failed at -3.885 at the slow corner after placement (-1.542
   before it) on paths from ``gate_done_i`` through the sequencer to
   ``fin_valid_o``, ``batch_ack_o``, ``step_done_o``, ``meas_valid_o``,
-  ``trk_valid_o`` and the lanes' ``issue_i``. They are combinational from
-  the port, so ``syn/unit.sdc`` leaves them 60% of the period or less, as
-  for any unit input, and 20% to an output. Every path from a flop or a
-  lane meets by +0.140 or more. The lanes of this layout are all one block
-  (Index 7, 48 registers), so it checks floorplan, power and timing but is
-  not the engine's function, which needs one block for each distinct lane.
-  The lane's new pin edge and power grid were run only to placement too.
+  ``trk_valid_o`` and the lanes' ``issue_i``. They were combinational from
+  the port, so ``syn/unit.sdc`` left them 60% of the period or less, as for
+  any unit input, and 20% to an output. Every path from a flop or a lane
+  met by +0.140 or more. The engine now registers ``gate_done_i`` and
+  ``gate_rsp_i`` before any use, and a path query on a generic Yosys
+  netlist of the engine, with the lanes as black boxes, finds no path from
+  either port to an output or a lane input. The engine has not been laid
+  out again. The lanes of this layout are all one block (Index 7, 48
+  registers), so it checks floorplan, power and timing but is not the
+  engine's function, which needs one block for each distinct lane. The
+  lane's new pin edge and power grid were run only to placement too.
 * ``ovf_lane`` and ``ovf_part_guard`` were laid out a sixth time from the
   same RTL and constraints as the fifth runs below. They reached detailed
   route again with slow setup +0.179 and +0.061 and fast hold +0.203 and

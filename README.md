@@ -121,7 +121,8 @@ The simulation, coverage, formal and mutant figures come from one run of
 ran synthesis and layouts, so its time is not given. A later run on commit
 f0a113f, whose RTL is the same and whose cover points changed, passed every
 check as well in 28 minutes, with one layout running beside it. The cover
-point figures are those of that run. The frame-time scenes of `test-perf` run one client with an AXI latency
+point figures are those of that run. The frame-time bound and the ASSOC
+rates of `test-perf` come from a run on commit 6572e38. The frame-time scenes of `test-perf` run one client with an AXI latency
 drawn from 20 to 60 cycles for each burst and a 20% chance in every cycle
 that a ready or a response valid is withheld.
 
@@ -138,14 +139,14 @@ that a ready or a response valid is withheld.
 | the same, every track hitting after a chain of 6,016 proposals, without and with 512 births | 151,395 / 162,136 cycles | 200,000 | `test-perf` |
 | the same, every GATE window starting just past a fence, without and with 512 births | 141,900 / 152,618 cycles | 200,000 | `test-perf` |
 | the same, every track hitting after 6,912 proposals, without and with 512 births | 153,140 / 163,879 cycles | 200,000 | `test-perf` |
-| frame-time bound of the specification from the largest steps of these scenes | 173,920 cycles | 200,000 | `test-perf` |
+| frame-time bound of the specification from the largest steps of these scenes | 174,049 cycles | 200,000 | `test-perf` |
 | isolation beside three flooding and faulting clients | bit-identical, latency at most 0.94 of the limit | 4 x alone + 2,000 with equal weights | `test-multi`, `test-buffers`, `test-assoc` |
 | fair share at 4:2:1:1 over every 20,000-cycle window, normal and wide windows | worst -2.86 and +2.50 points | 5 points | `test-fairshare` |
 | fair share, weight-4 client with 6 slots and 1,024 detections | -5.96 and -5.92 points in the windows that start before its first completion in the scene `fair_small_partition`, within 2.37 after it, and -2.32 once backlogged. Those windows hold the client's unhidden first LOAD, so their figure depends on what the other clients run. Runs beside three clients with 40-track frames and 20 further detections, outside any make target, gave -5.58 to -8.00 points in the first window and at most 2.6 points in every later window (known issue) | 5 points | `test-fairshare` for -5.96, -5.92, 2.37 and -2.32 |
 | completion latency against the specification's bound | worst 0.432 of the bound | 1.0 | `test-bound` |
 | largest SETUP / PREDICT step | 57 / 223 cycles | 150 / 240 | `test-perf` |
 | largest GATE step, 32 candidates / fewer | 87 / 76 cycles | 90 | `test-perf` |
-| ASSOC per proposal, step start and end included, worst 64-proposal step / all steps | 2.52 / 2.04 cycles | 3 | `test-perf` |
+| ASSOC per proposal, step start and end included, worst 64-proposal step / all steps | 2.53 / 2.06 cycles | 3 | `test-perf` |
 | largest UPDATE step, hit / miss | 163 / 6 cycles | 240 / 40 | `test-perf` |
 | BIRTH step / from one birth's start to the next | 46 / 50 cycles | 50 | `test-perf` |
 | RTL line and branch coverage | 98.3% and 97.0% | 90% | `coverage` |
@@ -159,10 +160,10 @@ that a ready or a response valid is withheld.
 | association one-to-one, 2 clients of 2 slots, 4 detections | k-induction passes (unbounded) | | `prove-assoc` |
 | the same, 4 clients of 2 slots | k-induction passes (unbounded) | | `prove-assoc4` |
 
-`make steps`, run after `.ci/run` on a clean clone of commit afd9b16, meets every step budget
-in its four scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60
-with fewer, ASSOC 2.67 cycles a proposal over all steps, UPDATE 163 with a hit
-and 6 without, BIRTH 46 a step and 50 from one birth's start to the next.
+`make steps`, run on commit 6572e38, meets every step budget in its four
+scenes: SETUP 57, PREDICT 223, GATE 84 with 32 candidates and 60 with fewer,
+ASSOC 2.82 cycles a proposal over all steps, UPDATE 163 with a hit and 6
+without, BIRTH 46 a step and 50 from one birth's start to the next.
 
 `make synth` of the full-size build, from the RTL at commit 1f6b701, maps
 to 632,537 cells and 70 SRAM macros (20 of 1P 1024x64, 14 of 1P 2048x64, 32
@@ -290,8 +291,10 @@ connected. Before placement the worst setup slack at the slow corner is
 through the sequencer to `fin_valid_o`, `batch_ack_o`, `step_done_o` and
 the lanes' `issue_i`. After placement it is -3.885 ns on the same paths,
 with every path from a flop or a lane at +0.140 ns or better, the bus from
-one lane to another at +0.146 ns. The final engine layout, from the
-finished lane, has not been run.
+one lane to another at +0.146 ns. The engine now registers `gate_done_i` and
+`gate_rsp_i` before any use, so those paths end at its flops, and it has not
+been laid out again. The final engine layout, from the finished lane, has
+not been run.
 
 ### Gate level
 
