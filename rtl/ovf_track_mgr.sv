@@ -133,16 +133,44 @@ module ovf_track_mgr
   // here against the guard's registered partitions, the same rule as the
   // guard applies to AXI accesses, so the request does not leave the unit
   // and come back within the cycle. Refusals are reported a cycle later.
+  // Each source is checked on its own, beside the arbitration, and the grant
+  // only picks a result. The requests arrive late in the cycle, and the macro
+  // enable has no time left for a check behind the grant multiplexer.
   logic                   chk_valid;
   logic                   chk_ok;
-  logic [ClientBits-1:0]  chk_index;
+  logic                   eng_ok;
+  logic                   gate_ok;
+  logic                   own_ok;
   logic [Clients-1:0]     chk_fault_q;
 
+  // Compares per client, then the client picks one
+  function automatic logic in_partition(logic [ClientWidth-1:0] client,
+                                         logic [SlotWidth-1:0] slot);
+    logic allowed;
+    allowed = 1'b0;
+    for (int c = 0; c < Clients; c++) begin
+      if (32'(client) == c) begin
+        allowed = (slot >= partition_i[c].first) && (slot <= partition_i[c].last);
+      end
+    end
+    return allowed;
+  endfunction
+
+  assign eng_ok  = in_partition(eng_req_i.client, eng_req_i.slot);
+  assign gate_ok = in_partition(gate_req_i.client, gate_req_i.slot);
+  assign own_ok  = in_partition(own_req.client, own_req.slot);
+
   assign chk_valid = grant_eng || grant_gate || grant_own;
-  assign chk_index = ClientBits'(grant_req.client);
-  assign chk_ok    = (32'(grant_req.client) < Clients)
-                  && (grant_req.slot >= partition_i[chk_index].first)
-                  && (grant_req.slot <= partition_i[chk_index].last);
+
+  always_comb begin
+    if (grant_eng) begin
+      chk_ok = eng_ok;
+    end else if (grant_gate) begin
+      chk_ok = gate_ok;
+    end else begin
+      chk_ok = own_ok;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,6 +249,14 @@ module ovf_track_mgr
   );
 
   // Write buffer
+  // The wide fields load on every granted write, refused or not, to keep the
+  // partition check off the enable of about 270 flops. A refused write leaves
+  // the valid bit clear, and the row it replaces went to the macro in the
+  // same cycle, as no read was granted.
+  logic buffer_load;
+
+  assign buffer_load = chk_valid && grant_req.write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wbuf_valid_q <= 1'b0;
@@ -230,7 +266,7 @@ module ovf_track_mgr
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_write) begin
+    if (buffer_load) begin
       wbuf_addr_q <= grant_addr;
       wbuf_data_q <= grant_req.wdata;
       wbuf_mask_q <= grant_mask;
