@@ -131,12 +131,30 @@ out after them.
   registered per group of 32 with the group picked from flops, and the
   unit may be laid out at fewer tracks from the same configuration, but it
   was not laid out again.
-* ``ovf_track_mgr``, second run: setup repair in clock tree synthesis ended
-  at -0.159 ns on ``slot_valid_o[36]``, and hold repair started from -2.696
-  ns and had not finished when the run was stopped. The first run failed
-  global route on congestion between the output buffer macros (overflow
-  13,513). The macros are now placed by ``syn/track_mgr_macros.tcl`` in a
-  core sized around them, which was not laid out again.
+* ``ovf_track_mgr``, third run, of the RTL before the partition check was
+  made per source: after clock tree synthesis slow setup -1.626 (total
+  -256.4), slow hold -0.539, fast setup +0.314 and fast hold -0.265, both
+  hold figures from one endpoint. Global route then left over 1,800
+  overflows after 10 extra iterations, in the upper logic band at the
+  corners of the top output buffer macros and over them. The failing setup
+  paths ran from the engine and gate requests through the arbitration and
+  the partition check to the enables of the write buffer, the macro enables
+  and ``acc_ok_q``. The netlist left 3.2 ns on these paths and placement took
+  about 4.6 ns of it, mostly in the wire from the request pins on the bottom
+  edge to the check in the upper band and in the enable tree, which spans
+  both bands. Launch and capture latencies differed by less than 0.2 ns.
+  The check is now made for each source and client beside the arbitration,
+  and the buffer's wide fields load without it. With the same commands at
+  global placement, before any repair, the worst macro enable went from
+  -3.17 to -1.22 ns and the write buffer from -2.90 to +0.19. The worst
+  endpoint there is now ``slot_valid_o``, from ``frame_ctx_i`` through the
+  finish phase (-1.50). The unit was not taken past global placement since.
+* The hold failure of that run is at ``A_DIN[43]`` of one track macro,
+  driven by its write buffer flop beside it with no cell between. The
+  macro's hold time (0.28 ns at the fast corner) and the clock uncertainty
+  exceed the clock to Q. Hold repair backs out a buffer that lowers the
+  worst setup slack while that slack is negative, or that slows the
+  driver's edge, and kept none on this pin.
 * Detailed route is the long stage here: 68 minutes for the 6,713 cells of
   ``ovf_sched`` and more than an hour, unfinished, for the first iteration
   of ``ovf_lane`` and ``ovf_part_guard``, on a machine shared with

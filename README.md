@@ -225,13 +225,11 @@ parasitics estimated from global route or placement for the others
 | `ovf_apb_regs` | global route, stopped at the start of detailed route (2,946 hold buffers) | 16,852 | -2.206 / -67.7 | +0.741 / 0 | +0.328 / 0 | +0.198 / 0 |
 | `ovf_det_store` | clock tree (3,516 hold buffers), stopped in global route | | | | | |
 | `ovf_gate_match` | clock tree, hold repair incomplete, stopped in global route | 82,753 | -1.015 / -18.4 | -0.959 / -20.8 | +3.952 / 0 | -0.783 / -91.6 |
-| `ovf_track_mgr` | placement, stopped in the hold repair of clock tree synthesis | | -0.159 after setup repair | -2.696 before hold repair | | |
+| `ovf_track_mgr` | clock tree, hold repair incomplete, global route congested | | -1.626 / -256.4 | -0.539 / -0.539 | +0.314 / 0 | -0.265 / -0.265 |
 
 The cell counts of the unfinished units are instances, tap and tie cells
 included. The lane and guard rows are their fifth runs, whose slacks after
-global route were the better ones. The `ovf_track_mgr` figures come from the
-log of its timing repair, which still timed the unit's ports with the 0.20
-ns port clock latency that these runs tried (see the known issues).
+global route were the better ones.
 
 #### Matrix engine
 
